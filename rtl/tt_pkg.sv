@@ -119,11 +119,11 @@ package tt_pkg;
 
   // COMMAND WORD
   typedef struct packed {
-    tt_cmd_e                   cmd;
-    logic [DAQ_BITS-1:0]       daq;
-    logic [N_PARTITIONS-1:0]   mask;
-    logic [TOKEN_BITS-1:0]     token;
-    logic [XID_BITS-1:0]       xid;
+    tt_cmd_e                 cmd;
+    logic [DAQ_BITS-1:0]     daq;
+    logic [N_PARTITIONS-1:0] mask;
+    logic [TOKEN_BITS-1:0]   token;
+    logic [XID_BITS-1:0]     xid;
   } tt_cmd_word_t;
 
   // RESPONSE (same layout as the command word)
@@ -145,13 +145,13 @@ package tt_pkg;
 
   // TRIGGER-TYPE RECORD
   typedef struct packed {
-    logic [25:0]             xnum;  // aligned crossing number, low bits
+    logic [25:0]             xnum;           // aligned crossing number, low bits
     logic [MAX_CHANNELS-1:0] chan_valid;
     logic                    future;
     logic                    past;
-    logic [N_PARTITIONS-1:0] mask;  // issued partition mask
+    logic [N_PARTITIONS-1:0] mask;           // issued partition mask
     logic [DAQ_BITS-1:0]     daq;
-    logic                    minbias;  // minimum bias requested on this crossing
+    logic                    minbias;        // minimum bias requested on this crossing
     logic                    class_trigger;  // issued for the winning class
     logic [CLASS_BITS-1:0]   trigger_word;
     logic [EVT_BITS-1:0]     evt_addr;
@@ -161,24 +161,24 @@ package tt_pkg;
 
   // CROSSING MARKER
   typedef struct packed {
-    logic                 valid;  // phase locked
-    logic                 run;  // crossing number at or past INIT_XINGS
+    logic                 valid;      // phase locked
+    logic                 run;        // crossing number at or past INIT_XINGS
     logic                 swap;
     logic                 snap;
     logic                 lumi_swap;
-    logic                 xid_jump;  // aligned ID is not the previous one plus one
+    logic                 xid_jump;   // aligned ID is not the previous one plus one
     logic [XNUM_BITS-1:0] xnum;
     logic [EVT_BITS-1:0]  evt_addr;
-    logic [XID_BITS-1:0]  xid;  // aligned crossing ID
+    logic [XID_BITS-1:0]  xid;        // aligned crossing ID
   } tt_marker_t;
 
   // RUN CONFIGURATION (shadowed in tt_regs, applied per unit at the swap)
   typedef struct packed {
-    logic [XID_BITS-1:0]                         align_latency;
-    logic [RATE_BITS-1:0]                        hot_threshold;
-    logic                                        auto_mask_en;
-    logic                                        stuck0_mask_en;
-    logic [MAX_CHANNELS-1:0][CHANNEL_BITS-1:0]   nofire;
+    logic [XID_BITS-1:0]                       align_latency;
+    logic [RATE_BITS-1:0]                      hot_threshold;
+    logic                                      auto_mask_en;
+    logic                                      stuck0_mask_en;
+    logic [MAX_CHANNELS-1:0][CHANNEL_BITS-1:0] nofire;
   } tt_cfg_link_t;
 
   typedef struct packed {
@@ -188,9 +188,9 @@ package tt_pkg;
   } tt_cfg_class_t;
 
   typedef struct packed {
-    logic [GAP_BITS-1:0]                      min_gap;
-    logic [N_BUCKETS-1:0][BUCKET_BITS-1:0]    bucket_size;
-    logic [N_BUCKETS-1:0][PERIOD_BITS-1:0]    bucket_period;
+    logic [GAP_BITS-1:0]                   min_gap;
+    logic [N_BUCKETS-1:0][BUCKET_BITS-1:0] bucket_size;
+    logic [N_BUCKETS-1:0][PERIOD_BITS-1:0] bucket_period;
   } tt_cfg_cmd_t;
 
   typedef struct packed {
@@ -198,13 +198,9 @@ package tt_pkg;
     logic [WINDOW_BITS-1:0] future_window;
   } tt_cfg_history_t;
 
-  typedef struct packed {
-    logic [AGE_BITS-1:0] age_limit;
-  } tt_cfg_token_t;
+  typedef struct packed {logic [AGE_BITS-1:0] age_limit;} tt_cfg_token_t;
 
-  typedef struct packed {
-    logic [N_BUSY_GROUPS-1:0][N_PARTITIONS-1:0] group_mask;
-  } tt_cfg_lumi_t;
+  typedef struct packed {logic [N_BUSY_GROUPS-1:0][N_PARTITIONS-1:0] group_mask;} tt_cfg_lumi_t;
 
   typedef struct packed {
     tt_cfg_link_t    link;
@@ -219,7 +215,7 @@ package tt_pkg;
   typedef struct packed {
     logic                     valid;  // held until the unit answers
     logic                     write;
-    logic [APB_ADDR_BITS-1:0] addr;  // full APB byte address
+    logic [APB_ADDR_BITS-1:0] addr;   // full APB byte address
     logic [31:0]              wdata;
   } tt_bus_req_t;
 
@@ -231,10 +227,10 @@ package tt_pkg;
 
   // STAGE A TO C0: ALIGNED WORD
   typedef struct packed {
-    tt_marker_t              marker;
-    logic [WORD_BITS-1:0]    word;  // masked bits read as zero
-    logic [WORD_BITS-1:0]    masked;
-    logic [N_CHANNELS-1:0]   chan_valid;
+    tt_marker_t            marker;
+    logic [WORD_BITS-1:0]  word;        // masked bits read as zero
+    logic [WORD_BITS-1:0]  masked;
+    logic [N_CHANNELS-1:0] chan_valid;
   } tt_aligned_t;
 
   // C0 TO C1: CLASS RESULT
@@ -244,8 +240,8 @@ package tt_pkg;
     logic [CLASS_BITS-1:0]   winner;
     logic                    minbias;
     logic                    interaction;
-    logic [MAX_CLASSES-1:0]  input_match;  // match with valid, unmasked inputs
-    logic [N_PARTITIONS-1:0] busy;  // filtered busy of this crossing
+    logic [MAX_CLASSES-1:0]  input_match;   // match with valid, unmasked inputs
+    logic [N_PARTITIONS-1:0] busy;          // filtered busy of this crossing
     logic [MAX_CHANNELS-1:0] chan_valid;
   } tt_class_res_t;
 
@@ -257,7 +253,7 @@ package tt_pkg;
     logic [CLASS_BITS-1:0]   trigger_word;
     logic                    minbias;
     logic [DAQ_BITS-1:0]     daq;
-    logic [N_PARTITIONS-1:0] mask;  // issued partition mask
+    logic [N_PARTITIONS-1:0] mask;           // issued partition mask
     logic [MAX_CHANNELS-1:0] chan_valid;
   } tt_decision_t;
 
