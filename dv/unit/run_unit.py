@@ -1,0 +1,194 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+VERILATOR = os.environ.get("VERILATOR", "verilator")
+
+# UNITS AND BUILD CONFIGURATIONS
+UNITS = {
+    "token": {
+        "top": "tt_token_tb",
+        "dir": "dv/unit/token",
+        "rtl": "tt_token",
+        "prefix": "tt_token_",
+        "small": ["TT_N_TOKENS=256"],
+    },
+    "link": {
+        "top": "tt_link_rx_tb",
+        "dir": "dv/unit/link",
+        "rtl": "tt_link_rx",
+        "prefix": "tt_link_",
+        "small": ["TT_N_CHANNELS=4", "TT_ALIGN_DEPTH=4"],
+    },
+}
+
+CONFIGS = ["default", "small"]
+
+# TESTS: unit, name, seeds, wall-clock limit in seconds
+TESTS = [
+    ("token", "init", [1], 300),
+    ("token", "returns", [1], 300),
+    ("token", "marker", [1], 300),
+    ("token", "same_crossing", [1], 300),
+    ("token", "double", [1], 300),
+    ("token", "race", [1], 300),
+    ("token", "age", [1], 300),
+    ("token", "arbiter", [1], 300),
+    ("token", "reset", [1, 2], 300),
+    ("token", "regs", [1], 300),
+    ("token", "random", [1, 2, 3, 4], 600),
+    ("link", "crc", [1], 300),
+    ("link", "window", [1], 300),
+    ("link", "missing", [1], 300),
+    ("link", "flush", [1], 300),
+    ("link", "offset", [1], 300),
+    ("link", "mask", [1], 300),
+    ("link", "regs", [1], 300),
+    ("link", "snapshot", [1], 300),
+    ("link", "reset", [1], 300),
+    ("link", "rate_window", [1], 1200),
+    ("link", "random", [1, 2, 3], 600),
+]
+
+BUILD_TIMEOUT = 900
+
+
+def parse_args():
+    parser = argparse.ArgumentParser(
+        description="Build the unit testbenches of tt_token and tt_link_rx and run their tests.")
+    parser.add_argument("--build", default=str(ROOT / "build" / "unit"), help="build folder")
+    parser.add_argument("--only", action="append", default=[],
+                        help="run only tests whose unit/config/test/seed matches this pattern")
+    parser.add_argument("--jobs", type=int, default=max(1, min(4, os.cpu_count() or 1)))
+    parser.add_argument("--list", action="store_true", help="print the test list and exit")
+    parser.add_argument("--no-build", action="store_true", help="reuse the existing simulators")
+    return parser.parse_args()
+
+
+def test_list(patterns):
+    selected = []
+    for unit, name, seeds, limit in TESTS:
+        for config in CONFIGS:
+            for seed in seeds:
+                test_id = f"{unit}/{config}/{name}/{seed}"
+                if patterns and not any(fnmatch.fnmatch(test_id, p) for p in patterns):
+                    continue
+                selected.append((test_id, unit, config, name, seed, limit))
+    return selected
+
+
+def rtl_files(unit):
+    info = UNITS[unit]
+    rtl = ROOT / "rtl"
+    main = rtl / f"{info['rtl']}.sv"
+    subs = sorted(p for p in rtl.glob(f"{info['prefix']}*.sv") if p != main)
+    return [rtl / "tt_pkg.sv", rtl / "tt_ram_sp.sv", main] + subs
+
+
+def build(unit, config, build_dir):
+    info = UNITS[unit]
+    obj = build_dir / f"{unit}_{config}"
+    log = build_dir / f"build_{unit}_{config}.log"
+    obj.mkdir(parents=True, exist_ok=True)
+    defines = [f"-D{d}" for d in (info["small"] if config == "small" else [])]
+    tb_dir = ROOT / info["dir"]
+    cmd = [VERILATOR, "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+           "-Wno-fatal", "--top-module", info["top"], "-Mdir", str(obj), "-o", "sim",
+           "-j", "2", f"-I{ROOT / 'rtl'}", f"-I{tb_dir}"] + defines
+    cmd += [str(p) for p in rtl_files(unit)]
+    cmd += [str(tb_dir / f"{info['top']}.sv")]
+    try:
+        with open(log, "w") as out:
+            out.write(" ".join(cmd) + "\n")
+            out.flush()
+            result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=BUILD_TIMEOUT)
+        ok = result.returncode == 0 and (obj / "sim").exists()
+    except (subprocess.TimeoutExpired, OSError):
+        ok = False
+    return ok, log
+
+
+def run_one(test_id, unit, config, name, seed, limit, build_dir):
+    sim = build_dir / f"{unit}_{config}" / "sim"
+    log = build_dir / "logs" / (test_id.replace("/", "_") + ".log")
+    log.parent.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    if not sim.exists():
+        return test_id, False, "no simulator", 0.0
+    try:
+        with open(log, "w") as out:
+            result = subprocess.run([str(sim), f"+TEST={name}", f"+SEED={seed}"], cwd=build_dir,
+                                    stdout=out, stderr=subprocess.STDOUT, timeout=limit)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        return test_id, False, f"timeout after {limit} s", time.time() - start
+    elapsed = time.time() - start
+    text = log.read_text(errors="replace")
+    passed_line = f"TEST PASSED {name} seed {seed}" in text
+    error_lines = [line for line in text.splitlines()
+                   if line.startswith("ERROR") or line.startswith("%Error") or "%Fatal" in line]
+    if code == 0 and passed_line and not error_lines:
+        return test_id, True, "", elapsed
+    reason = error_lines[0] if error_lines else f"exit code {code}, no pass line"
+    return test_id, False, reason, elapsed
+
+
+def main():
+    args = parse_args()
+    build_dir = Path(args.build).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    tests = test_list(args.only)
+    if args.list:
+        for test in tests:
+            print(test[0])
+        return 0
+
+    needed = sorted({(t[1], t[2]) for t in tests})
+    built = {}
+    build_logs = {}
+    if args.no_build:
+        for unit, config in needed:
+            built[(unit, config)] = (build_dir / f"{unit}_{config}" / "sim").exists()
+            build_logs[(unit, config)] = "no simulator built"
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = {pool.submit(build, unit, config, build_dir): (unit, config)
+                       for unit, config in needed}
+            for future in concurrent.futures.as_completed(futures):
+                ok, log = future.result()
+                built[futures[future]] = ok
+                build_logs[futures[future]] = f"build failed, see {log}"
+
+    passed = 0
+    failed = 0
+    runnable = [t for t in tests if built.get((t[1], t[2]))]
+    for test in tests:
+        if not built.get((test[1], test[2])):
+            print(f"FAIL {test[0]}: {build_logs[(test[1], test[2])]}")
+            failed += 1
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, *t, build_dir) for t in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            test_id, ok, reason, elapsed = future.result()
+            if ok:
+                passed += 1
+                print(f"PASS {test_id} ({elapsed:.1f} s)")
+            else:
+                failed += 1
+                print(f"FAIL {test_id} ({elapsed:.1f} s): {reason}")
+            sys.stdout.flush()
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
