@@ -1,0 +1,518 @@
+  // LINK DRIVER
+  localparam int unsigned LINK_NORMAL = 0;
+  localparam int unsigned LINK_DROP = 1;  // no frame this crossing
+  localparam int unsigned LINK_CORRUPT = 2;  // XOR value into the frame
+  localparam int unsigned LINK_EXTRA = 3;  // extra frame, value is its arrival offset
+  localparam int unsigned LINK_OFFSET = 4;  // new arrival offset from this crossing on
+  localparam int unsigned LINK_RAW = 5;  // raw 44-bit frame in value
+  localparam int unsigned LINK_PHASE = 6;  // new frame phase from this crossing on
+  localparam int unsigned LINK_PAYLOAD = 7;  // payload of this crossing's regular frame
+
+  localparam int unsigned PAYLOAD_RANDOM = 0;
+  localparam int unsigned PAYLOAD_FIXED = 1;
+  localparam int unsigned PAYLOAD_SPARSE = 2;  // each bit set with probability 1/4
+
+  typedef struct {
+    longint at;
+    int     channel;
+    int     kind;
+    int     phase;
+    longint value;
+  } link_event_t;
+
+  bit                    links_enabled = 1'b0;
+  bit                    link_on[N_CHANNELS];
+  int                    link_offset[N_CHANNELS];
+  int                    link_phase[N_CHANNELS];
+  logic [15:0]           link_payload[N_CHANNELS];
+  logic [15:0]           link_hot[N_CHANNELS];  // bits set in three crossings of four
+  logic [15:0]           link_force_one[N_CHANNELS];
+  logic [15:0]           link_force_zero[N_CHANNELS];
+  int                    payload_mode = PAYLOAD_RANDOM;
+  int                    link_drop_permille = 0;
+  link_event_t           link_events[$];
+  logic [FRAME_BITS-1:0] plan_frame[N_CHANNELS][PHASES];
+  bit                    plan_valid[N_CHANNELS][PHASES];
+
+  // Every frame of the CRC sweep carries one pattern from this list.
+  bit                    crc_sweep = 1'b0;
+  logic [FRAME_BITS-1:0] crc_patterns[$];
+  longint                crc_injected = 0;
+  longint                crc_sweep_last = -1;  // last crossing with an injected frame
+
+  // BUSY DRIVER
+  logic [N_PARTITIONS-1:0] busy_random_mask = '0;
+  int                      busy_start_permille = 0;
+  int                      busy_len_min = 1;
+  int                      busy_len_max = 20;
+  int                      glitch_permille = 0;
+  logic [N_PARTITIONS-1:0] busy_force = '0;
+  logic [N_PARTITIONS-1:0] busy_script[$];  // one value per cycle, ORed in
+  int                      busy_left[N_PARTITIONS];
+
+  // LUMINOSITY DRIVER
+  typedef struct {
+    logic [LUMI_BITS-1:0] lumi;
+    logic [POL_BITS-1:0]  pol;
+  } lumi_item_t;
+
+  lumi_item_t lumi_plan[longint];  // by port crossing
+  int         lumi_default_pol = -1;  // random when negative
+
+  // STROBE FAULTS
+  int strobe_extra_permille = 0;
+  int strobe_missing_permille = 0;
+  longint strobe_extra_count = 0;
+  longint strobe_missing_count = 0;
+
+  // STREAMS
+  typedef struct {
+    longint      at;
+    logic [63:0] data;
+  } stream_item_t;
+
+  stream_item_t resp_queue[$];
+  stream_item_t ret_queue0[$];
+  stream_item_t ret_queue1[$];
+  stream_item_t ret_queue2[$];
+  stream_item_t reclaim_queue[$];
+  int           resp_valid_pct = 50;
+  int           ret_valid_pct = 50;
+  bit           resp_showing = 1'b0;
+  bit [2:0]     ret_showing = '0;
+  int           rec_ready_pct = 100;
+  bit           rec_stall = 1'b0;
+
+  // APB DRIVER
+  localparam int unsigned APB_IDLE = 0;
+  localparam int unsigned APB_SETUP = 1;
+  localparam int unsigned APB_ACCESS = 2;
+
+  typedef struct {
+    int          id;
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } apb_req_t;
+
+  apb_req_t    apb_queue[$];
+  int          apb_next_id = 0;
+  int          apb_completions = 0;
+  logic [31:0] apb_result_data[int];
+  bit          apb_result_err[int];
+  bit          apb_result_aborted[int];
+  int          apb_state = APB_IDLE;
+  bit          apb_completed = 1'b0;
+  int          apb_wait = 0;
+  int          apb_gap_pct = 30;
+
+  // what the first cycle after a reset presented
+  bit          release_apb = 1'b0;
+  bit          release_stream = 1'b0;
+
+  // RESET CONTROL
+  function automatic void on_reset_assert();
+    reset_count++;
+    locked = 1'b0;
+    q = -1;
+    phase = 0;
+    links_enabled = 1'b0;
+    link_events.delete();
+    resp_queue.delete();
+    ret_queue0.delete();
+    ret_queue1.delete();
+    ret_queue2.delete();
+    reclaim_queue.delete();
+    busy_script.delete();
+    lumi_plan.delete();
+    resp_showing = 1'b0;
+    ret_showing = '0;
+    if (apb_state != APB_IDLE && apb_queue.size() > 0) begin
+      apb_result_aborted[apb_queue[0].id] = 1'b1;
+      apb_result_err[apb_queue[0].id] = 1'b0;
+      apb_result_data[apb_queue[0].id] = '0;
+      void'(apb_queue.pop_front());
+      apb_completions++;
+    end
+    apb_state = APB_IDLE;
+    apb_completed = 1'b0;
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    scoreboard_reset();
+  endfunction
+
+  function automatic void on_reset_release();
+    tt_model_init(N_CHANNELS, N_CLASSES, N_TOKENS, ALIGN_DEPTH);
+    latency_active = 12'd4;
+    latency_shadow = 12'd4;
+    xid_load_value = '0;
+    evt_reset_value = '0;
+    swap_pending = 1'b0;
+    xid_pending = 1'b0;
+    ptr_pending = 1'b0;
+    snap_pending = 1'b0;
+    snap_capture_at = -1;
+    last_swap_raised = -1;
+    after_reset = 1'b1;
+  endfunction
+
+  // CROSSING START
+  function automatic void start_crossing();
+    logic [XID_BITS-1:0] local_now;
+    logic [EVT_BITS-1:0] event_now;
+    int unsigned         index;
+    index = int'(q % RING);
+    if (q == 0) begin
+      local_now = '0;
+      event_now = '0;
+    end else begin
+      local_now = local_id[int'((q - 1) % RING)] + 1'b1;
+      event_now = event_addr[int'((q - 1) % RING)] + 1'b1;
+    end
+    if (swap_pending && q >= swap_raise) begin
+      latency_active = latency_shadow;
+      swap_pending = 1'b0;
+      swaps_raised++;
+      last_swap_raised = q;
+    end
+    if (q == snap_capture_at) capture_records();
+    if (q == snap_capture_at + 1) capture_commands();
+    if (snap_pending && q >= snap_raise) begin
+      snap_pending = 1'b0;
+      snap_capture_at = q + 3;
+    end
+    if (xid_pending && q >= xid_raise) begin
+      local_now = xid_load_value;
+      xid_pending = 1'b0;
+    end
+    if (ptr_pending && q >= ptr_raise) begin
+      event_now = evt_reset_value;
+      ptr_pending = 1'b0;
+    end
+    local_id[index] = local_now;
+    event_addr[index] = event_now;
+    aligned_id[index] = local_now - latency_active;
+    plan_links();
+  endfunction
+
+  // events are kept in crossing order
+  function automatic void post_link_event(longint at, int channel, int kind, int at_phase,
+                                          longint value);
+    link_event_t event_new;
+    int          position;
+    event_new.at = at;
+    event_new.channel = channel;
+    event_new.kind = kind;
+    event_new.phase = at_phase;
+    event_new.value = value;
+    position = link_events.size();
+    while (position > 0 && link_events[position-1].at > at) position--;
+    link_events.insert(position, event_new);
+  endfunction
+
+  // Port crossing that carries the frame of aligned crossing m on a channel, with no ID jump between.
+  function automatic longint arrival_of(longint aligned, int channel);
+    return aligned - longint'(latency_active) + longint'(link_offset[channel]);
+  endfunction
+
+  function automatic logic [XID_BITS-1:0] local_of(longint crossing);
+    return local_id[int'(crossing % RING)];
+  endfunction
+
+  function automatic logic [XID_BITS-1:0] aligned_of(longint crossing);
+    return aligned_id[int'(crossing % RING)];
+  endfunction
+
+  // LINK PLAN OF ONE CROSSING
+  function automatic logic [15:0] next_payload(int channel);
+    logic [15:0] payload;
+    case (payload_mode)
+      PAYLOAD_FIXED: payload = link_payload[channel];
+      PAYLOAD_SPARSE: payload = 16'(rnd32() & rnd32());
+      default: payload = 16'(rnd32());
+    endcase
+    payload = payload | (link_hot[channel] & 16'(rnd32() | rnd32()));
+    return (payload | link_force_one[channel]) & ~link_force_zero[channel];
+  endfunction
+
+  function automatic void place_frame(int channel, int at_phase, logic [FRAME_BITS-1:0] frame);
+    plan_valid[channel][at_phase] = 1'b1;
+    plan_frame[channel][at_phase] = frame;
+  endfunction
+
+  function automatic void plan_links();
+    bit                    drop[N_CHANNELS];
+    logic [FRAME_BITS-1:0] corrupt[N_CHANNELS];
+    bit                    payload_set[N_CHANNELS];
+    logic [15:0]           payload[N_CHANNELS];
+    logic [XID_BITS-1:0]   frame_id;
+    for (int c = 0; c < N_CHANNELS; c++) begin
+      drop[c] = 1'b0;
+      corrupt[c] = '0;
+      payload_set[c] = 1'b0;
+      payload[c] = '0;
+      for (int p = 0; p < PHASES; p++) plan_valid[c][p] = 1'b0;
+    end
+    if (!links_enabled) begin
+      link_events.delete();
+      return;
+    end
+
+    // events due in this crossing
+    while (link_events.size() > 0 && link_events[0].at <= q) begin
+      link_event_t event_now;
+      event_now = link_events.pop_front();
+      if (event_now.at < q) continue;
+      case (event_now.kind)
+        LINK_DROP: drop[event_now.channel] = 1'b1;
+        LINK_CORRUPT: corrupt[event_now.channel] = FRAME_BITS'(event_now.value);
+        LINK_OFFSET: link_offset[event_now.channel] = int'(event_now.value);
+        LINK_PHASE: link_phase[event_now.channel] = event_now.phase;
+        LINK_PAYLOAD: begin
+          payload_set[event_now.channel] = 1'b1;
+          payload[event_now.channel] = 16'(event_now.value);
+        end
+        LINK_EXTRA: begin
+          frame_id = local_of(q) - XID_BITS'(event_now.value);
+          place_frame(event_now.channel, event_now.phase,
+                      make_frame(next_payload(event_now.channel), frame_id));
+        end
+        LINK_RAW: place_frame(event_now.channel, event_now.phase, FRAME_BITS'(event_now.value));
+        default: ;
+      endcase
+    end
+
+    // regular frames
+    for (int c = 0; c < N_CHANNELS; c++) begin
+      logic [FRAME_BITS-1:0] frame;
+      if (!link_on[c] || drop[c]) continue;
+      if (link_drop_permille > 0 && chance_permille(link_drop_permille)) continue;
+      frame_id = local_of(q) - XID_BITS'(link_offset[c]);
+      frame = make_frame(payload_set[c] ? payload[c] : next_payload(c), frame_id) ^ corrupt[c];
+      if (crc_sweep && crc_patterns.size() > 0) begin
+        frame = frame ^ crc_patterns.pop_front();
+        crc_injected++;
+        crc_sweep_last = q;
+        if (frame_good(frame)) fail("CRC sweep produced a frame with a good CRC");
+      end
+      place_frame(c, link_phase[c], frame);
+    end
+  endfunction
+
+  // BUSY OF ONE CYCLE
+  function automatic logic [N_PARTITIONS-1:0] next_busy();
+    logic [N_PARTITIONS-1:0] value;
+    value = busy_force;
+    if (busy_script.size() > 0) value = value | busy_script.pop_front();
+    for (int p = 0; p < N_PARTITIONS; p++) begin
+      if (!busy_random_mask[p]) continue;
+      if (busy_left[p] > 0) begin
+        busy_left[p]--;
+        value[p] = 1'b1;
+      end else if (busy_start_permille > 0 && chance_permille(busy_start_permille)) begin
+        busy_left[p] = rnd_range(busy_len_min, busy_len_max) - 1;
+        value[p] = 1'b1;
+      end else if (glitch_permille > 0 && chance_permille(glitch_permille)) begin
+        value[p] = 1'b1;
+      end
+    end
+    return value;
+  endfunction
+
+  // STREAM DRIVERS
+  function automatic bit item_due(stream_item_t item);
+    return item.at <= q;
+  endfunction
+
+  function automatic void drive_streams();
+    if (!resp_showing && resp_queue.size() > 0 && item_due(resp_queue[0]) &&
+        chance(resp_valid_pct)) begin
+      resp_showing = 1'b1;
+    end
+    s_axis_resp_tvalid_i = resp_showing;
+    s_axis_resp_tdata_i = resp_showing ? resp_queue[0].data : {rnd32(), rnd32()};
+
+    if (!ret_showing[0] && ret_queue0.size() > 0 && item_due(ret_queue0[0]) &&
+        chance(ret_valid_pct)) begin
+      ret_showing[0] = 1'b1;
+    end
+    if (!ret_showing[1] && ret_queue1.size() > 0 && item_due(ret_queue1[0]) &&
+        chance(ret_valid_pct)) begin
+      ret_showing[1] = 1'b1;
+    end
+    if (!ret_showing[2] && ret_queue2.size() > 0 && item_due(ret_queue2[0]) &&
+        chance(ret_valid_pct)) begin
+      ret_showing[2] = 1'b1;
+    end
+    ret_tvalid = ret_showing;
+    ret_tdata[0] = ret_showing[0] ? ret_queue0[0].data[31:0] : rnd32();
+    ret_tdata[1] = ret_showing[1] ? ret_queue1[0].data[31:0] : rnd32();
+    ret_tdata[2] = ret_showing[2] ? ret_queue2[0].data[31:0] : rnd32();
+
+    m_axis_tt_tready_i = !rec_stall && chance(rec_ready_pct);
+  endfunction
+
+  // A head that is shown on the bus must stay first until it is taken.
+  function automatic void push_sorted(ref stream_item_t queue[$], input stream_item_t item,
+                                      input bit head_shown);
+    int position;
+    position = queue.size();
+    while (position > 0 && queue[position-1].at > item.at) position--;
+    if (position == 0 && head_shown && queue.size() > 0) position = 1;
+    queue.insert(position, item);
+  endfunction
+
+  function automatic void push_return(int source, longint at, logic [31:0] data);
+    stream_item_t item;
+    item.at = at;
+    item.data = {32'b0, data};
+    case (source)
+      0: push_sorted(ret_queue0, item, ret_showing[0]);
+      1: push_sorted(ret_queue1, item, ret_showing[1]);
+      2: push_sorted(ret_queue2, item, ret_showing[2]);
+      default: push_sorted(reclaim_queue, item, 1'b0);
+    endcase
+  endfunction
+
+  function automatic void push_response(longint at, logic [63:0] data);
+    stream_item_t item;
+    item.at = at;
+    item.data = data;
+    push_sorted(resp_queue, item, resp_showing);
+  endfunction
+
+  // APB DRIVER
+  function automatic void apb_setup();
+    apb_req_t request;
+    request = apb_queue[0];
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = request.write;
+    paddr_i = request.addr;
+    pwdata_i = request.write ? request.data : rnd32();
+    pstrb_i = request.write ? request.strb : 4'(rnd(16));
+    pprot_i = 3'(rnd(8));
+    apb_state = APB_SETUP;
+    apb_wait = 0;
+  endfunction
+
+  function automatic void drive_apb();
+    case (apb_state)
+      APB_SETUP: begin
+        penable_i = 1'b1;
+        apb_state = APB_ACCESS;
+      end
+      APB_ACCESS: begin
+        if (apb_completed) begin
+          apb_completed = 1'b0;
+          apb_state = APB_IDLE;
+          if (apb_queue.size() > 0 && !chance(apb_gap_pct)) begin
+            apb_setup();
+            return;
+          end
+        end else begin
+          apb_wait++;
+          if (apb_wait > APB_WAIT_LIMIT) begin
+            fail($sformatf("APB access to 0x%04h waited %0d cycles", paddr_i, apb_wait));
+            apb_wait = 0;
+          end
+          return;
+        end
+      end
+      default: begin
+        if (apb_queue.size() > 0 && !chance(apb_gap_pct)) begin
+          apb_setup();
+          return;
+        end
+      end
+    endcase
+    if (apb_state == APB_IDLE) begin
+      psel_i = 1'b0;
+      penable_i = 1'b0;
+      pwrite_i = 1'(rnd(2));
+      paddr_i = 16'(rnd32());
+      pwdata_i = rnd32();
+    end
+  endfunction
+
+  // EVERY CYCLE, AT THE FALLING EDGE
+  always @(negedge clk_i) begin
+    if (reset_hold > 0) begin
+      if (rst_ni) begin
+        rst_ni = 1'b0;
+        on_reset_assert();
+      end
+      reset_hold--;
+    end else if (!rst_ni) begin
+      rst_ni = 1'b1;
+      on_reset_release();
+    end else begin
+      after_reset = 1'b0;
+    end
+
+    // timebase
+    if (locked) begin
+      if (phase == PHASES - 1) begin
+        phase = 0;
+        q++;
+        start_crossing();
+      end else begin
+        phase++;
+      end
+    end
+    strobe_count = (strobe_count == PHASES - 1) ? 0 : strobe_count + 1;
+    bc_strobe_i = (strobe_count == 0);
+    if (locked && q >= 1) begin
+      if (strobe_count == 0 && strobe_missing_permille > 0 &&
+          chance_permille(strobe_missing_permille)) begin
+        bc_strobe_i = 1'b0;
+        strobe_missing_count++;
+      end
+      if (strobe_count != 0 && strobe_extra_permille > 0 &&
+          chance_permille(strobe_extra_permille)) begin
+        bc_strobe_i = 1'b1;
+        strobe_extra_count++;
+      end
+    end
+
+    // inputs of the cycle
+    if (rst_ni && locked && q >= 0) begin
+      for (int c = 0; c < N_CHANNELS; c++) begin
+        link_valid_i[c] = plan_valid[c][phase];
+        link_frame_i[c] = plan_valid[c][phase] ? plan_frame[c][phase] : FRAME_BITS'({rnd32(), rnd32()});
+      end
+      busy_i = next_busy();
+      if (phase == 0) begin
+        if (lumi_plan.exists(q)) begin
+          lumi_i = lumi_plan[q].lumi;
+          polarization_i = lumi_plan[q].pol;
+          lumi_plan.delete(q);
+        end else begin
+          lumi_i = 16'(rnd32());
+          polarization_i = lumi_default_pol < 0 ? 4'(rnd(16)) : 4'(lumi_default_pol);
+        end
+      end else begin
+        lumi_i = 16'(rnd32());
+        polarization_i = 4'(rnd(16));
+      end
+    end else begin
+      link_valid_i = '0;
+      busy_i = '0;
+    end
+
+    if (rst_ni) begin
+      drive_streams();
+      drive_apb();
+      if (after_reset) begin
+        release_apb = psel_i;
+        release_stream = s_axis_resp_tvalid_i && ret_tvalid[0];
+      end
+    end else begin
+      s_axis_resp_tvalid_i = 1'b0;
+      ret_tvalid = '0;
+      m_axis_tt_tready_i = 1'b0;
+      psel_i = 1'b0;
+      penable_i = 1'b0;
+    end
+  end
