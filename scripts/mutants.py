@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the mutant table, or run the table's mutants against their tests.
+
+draw: picks lines with shuf, half of them control lines, and applies the first operator of the
+      fixed list that fits each line. Rows are only ever appended.
+run:  applies each mutant to a copy of the repository and runs its catching test there.
+"""
+
+import argparse
+import hashlib
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+UNITS = ["tt_link_rx", "tt_class", "tt_prescale", "tt_token", "tt_cmd", "tt_history", "tt_lumi",
+         "tt_regs"]
+UNIT_PREFIX = {"tt_link_rx": "tt_link_", "tt_class": "tt_class", "tt_prescale": "tt_prescale",
+               "tt_token": "tt_token", "tt_cmd": "tt_cmd", "tt_history": "tt_history",
+               "tt_lumi": "tt_lumi", "tt_regs": "tt_regs"}
+
+# FIXED OPERATOR LIST, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("ge-to-gt", r"(?<![<>=])>=", ">"),
+    ("lt-to-le", r"(?<![<>=])<(?![<=])", "<="),
+    ("plus-one-to-minus-one", r"\+ *1'b1|\+ *1\b", "- 1"),
+    ("true-to-false", r"1'b1", "1'b0"),
+    ("false-to-true", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~", ""),
+    ("plus-to-minus", r"(?<= )\+(?= )", "-"),
+    ("minus-to-plus", r"(?<= )-(?= )", "+"),
+    ("xor-to-or", r"(?<= )\^(?= )", "|"),
+    ("bit-and-to-or", r"(?<= )&(?= )", "|"),
+    ("bit-or-to-and", r"(?<= )\|(?= )", "&"),
+]
+
+CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|state|&&|\|\||==|!=|\bbusy\b|pending")
+SKIP = re.compile(r"^\s*(//|`|input|output|logic|localparam|parameter|typedef|module|endmodule|"
+                  r"import|end|begin|\)|\(|always|initial|default|for\s*\()")
+# Reset branches and constant defaults make weak mutants, so they are not drawn.
+CONSTANT = re.compile(r"^[\w\.\[\]]+\s*<?=\s*(\d*'[bhd]?[0-9a-fA-F]+|'0|'1|'\{.*\}|\d+);$|rst_ni")
+
+
+def unit_of(path):
+    name = os.path.basename(path)
+    for unit, prefix in UNIT_PREFIX.items():
+        if name.startswith(prefix):
+            return unit
+    return None
+
+
+def candidates():
+    rows = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        if not name.endswith(".sv") or unit_of(name) is None:
+            continue
+        path = os.path.join("rtl", name)
+        in_assert = False
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, start=1):
+                stripped = text.strip()
+                if "ASSERTIONS" in stripped:
+                    in_assert = True
+                if in_assert or not stripped or SKIP.match(stripped) or "TT_" in stripped:
+                    continue
+                code = stripped.split("//")[0].strip()
+                if CONSTANT.search(code):
+                    continue
+                for kind, pattern, replacement in OPERATORS:
+                    if re.search(pattern, code):
+                        new = text.replace(code, re.sub(pattern, replacement, code, count=1), 1)
+                        cls = "control" if CONTROL.search(code) else "data"
+                        rows.append((path, number, cls, kind, text.rstrip("\n"), new.rstrip("\n")))
+                        break
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = b"".join(hashlib.sha256(f"{seed}-{i}".encode()).digest() for i in range(4096))
+    path = os.path.join(ROOT, "build", "mutants", "random")
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "wb") as handle:
+        handle.write(source)
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={path}"],
+                         input="\n".join(lines) + "\n", stdout=subprocess.PIPE, text=True,
+                         check=True).stdout
+    return [line for line in out.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    keyed = {f"{c[0]}:{c[1]}": c for c in pool}
+    half = args.count // 2
+    picks = []
+    for cls, count in (("control", half), ("data", args.count - half)):
+        keys = [k for k, c in keyed.items() if c[2] == cls]
+        picks += shuf(keys, count, f"{args.seed}-{cls}")
+    next_id = len(rows) + 1
+    for key in picks:
+        path, number, cls, kind, old, new = keyed[key]
+        rows.append({"id": f"M{next_id:02d}", "unit": unit_of(path), "file": path,
+                     "line": str(number), "kind": f"{cls}:{kind}", "old": old.strip(),
+                     "new": new.strip(), "test": args.test})
+        next_id += 1
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(picks)} mutants drawn, table has {len(rows)} rows")
+
+
+def run_one(row, build):
+    work = os.path.join(build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for part in ("rtl", "dv", "sw", "Makefile", "scripts"):
+        src = os.path.join(ROOT, part)
+        dst = os.path.join(work, part)
+        if os.path.isdir(src):
+            shutil.copytree(src, dst)
+        else:
+            shutil.copy(src, dst)
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return row, "gone", "line no longer matches the table"
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    command = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build",
+               os.path.join(work, "build"), "--only", row["test"], "--jobs", "1"]
+    proc = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True, env=dict(os.environ, TT_ROOT=work))
+    log = proc.stdout
+    if "BUILD FAILED" in log or "build failed" in log.lower():
+        return row, "no-build", log[-400:]
+    if re.search(r"^0 passed, 0 failed", log, re.M):
+        return row, "not-run", log[-400:]
+    killed = proc.returncode != 0 and re.search(r"^\d+ passed, [1-9]\d* failed", log, re.M)
+    return row, "killed" if killed else "survived", log[-400:]
+
+
+def run(args):
+    rows = [r for r in read_table() if not args.units or r["unit"] in args.units.split(",")]
+    waived = set()
+    waiver_path = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+    if os.path.exists(waiver_path):
+        with open(waiver_path) as handle:
+            waived = {r["id"] for r in csv.DictReader(handle, delimiter="\t")}
+    build = os.path.join(args.build, "mutants")
+    os.makedirs(build, exist_ok=True)
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, tail in pool.map(lambda r: run_one(r, build), rows):
+            ok = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}"
+                  f"{' (waived)' if ok and verdict != 'killed' else ''}")
+            if not ok:
+                print(tail)
+            passed += ok
+            failed += not ok
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--count", type=int, default=30)
+    d.add_argument("--seed", default="tattler-tcu")
+    d.add_argument("--test", default="default/random/1")
+    r = sub.add_parser("run")
+    r.add_argument("--build", default=os.path.join(ROOT, "build"))
+    r.add_argument("--units", default="")
+    r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
