@@ -8,8 +8,6 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 
--include $(TT_ROOT)/dv/Makefile.inc
-
 MUTANT_UNITS ?=
 MUTANT_JOBS ?= 4
 
@@ -76,3 +74,5 @@ MODEL_TIMEOUT ?= 300
 model:
 	mkdir -p $(BUILD)/model-check
 	$(PYTHON) $(TT_ROOT)/scripts/model_check.py --build $(BUILD)/model-check --timeout $(MODEL_TIMEOUT)
+
+-include $(TT_ROOT)/dv/Makefile.inc

@@ -153,18 +153,22 @@ trusted, so it touches no slot and no offset.
 Alignment slots
 ---------------
 
-Each channel has ``ALIGN_DEPTH`` slots. Slot ``i`` holds the frame of crossing ID ``x`` with
-``x mod ALIGN_DEPTH = i``. Every slot starts as a placeholder.
+Each channel has ``ALIGN_DEPTH`` slots, used as a ring. The slot read in crossing ``m`` holds the
+frame for the aligned ID ``A(m)``. Every slot starts as a placeholder.
 
 In stage A of crossing ``m`` the slot of ``A(m)`` is read for every channel and refilled with a
 placeholder. The read sees every frame presented in crossings before ``m``.
 
-A good frame presented in crossing ``c`` with crossing ID ``x`` is checked against the window of
-unread IDs, ``A(c)+1`` to ``A(c)+ALIGN_DEPTH`` (modulo 4096):
+A good frame presented in crossing ``c`` with crossing ID ``x`` has the distance
+``d = (x - A(c)) mod 4096``. The window of unread IDs is ``1 <= d <= ALIGN_DEPTH``:
 
-* inside the window and its slot a placeholder: the payload is written into the slot;
+* inside the window and its slot a placeholder: the payload is written into the slot read in
+  crossing ``c+d``;
 * inside the window and its slot already written: a slip, and the second frame is discarded;
 * outside the window: a slip, and the frame is discarded.
+
+The slot of a frame is therefore fixed by its distance from the aligned ID and not by the ID
+alone, so any depth from 4 to 32 works across the wrap of the 12-bit ID.
 
 Each channel also tracks its arrival offset ``L(c) - x`` (modulo 4096) of the last good frame. A
 good frame whose offset differs from the tracked one counts a slip, and its offset becomes the
@@ -195,11 +199,15 @@ and before masking, over windows of 65,536 running crossings. Window ``k`` is al
 * ``n > HOT_THRESHOLD`` sets the bit's hot flag;
 * ``n = 65536`` sets its stuck-at-one flag, and ``n = 0`` its stuck-at-zero flag.
 
-The hot, stuck-at-one and stuck-at-zero flag vectors are replaced at every window end. When
+The hot, stuck-at-one and stuck-at-zero flag vectors are replaced at every window end. Reads of
+the flags and of the automatic masks in the crossing of a window end and the one after may return
+the old or the new values. When
 ``AUTO_MASK_EN`` is set, a bit flagged hot gets its automatic mask bit, and when
 ``STUCK0_MASK_EN`` is set, so does a bit flagged stuck at zero. Automatic masks apply from the
-first crossing of the next window and stay until software clears them. Every newly flagged bit
-counts one hot or stuck event per channel and raises the matching sticky status bit.
+first crossing of the next window and stay until software clears them. A bit is newly flagged
+when its flag is set at a window end and was clear after the previous window end. Every newly
+flagged bit counts one hot or stuck event for its channel and raises the matching sticky status
+bit.
 
 Class evaluation
 ----------------
@@ -227,7 +235,8 @@ Busy filter
 Each busy line is filtered every cycle. A line is busy at once when ``busy_i`` is high, and goes
 idle only after ``BUSY_HOLD`` consecutive low samples. With ``r`` the count of consecutive low
 samples before the current cycle, a high sample with ``0 < r < BUSY_HOLD`` is a rejected glitch,
-counted per partition. ``BUSY_HOLD = 0`` passes the line through.
+counted per partition. ``BUSY_HOLD = 0`` passes the line through. After reset every line is idle, with its count of
+low samples saturated, so the first high sample is never a glitch.
 
 The busy vector of aligned crossing ``m`` is the filtered value after the last cycle of port
 crossing ``m``. It is used for the required-idle masks, the issued partition mask and the
@@ -247,7 +256,8 @@ Prescale
 
 Each class has a 24-bit factor and counter. On every running crossing that class ``k`` wins, its
 raw counter steps, and its counter steps to ``n+1``. When the factor ``f`` is not zero and
-``n+1 >= f`` the class passes and its counter clears, else the counter keeps ``n+1``. Factor ``n``
+``n+1 >= f`` the class passes and its counter clears, else the counter keeps ``n+1`` (with factor
+0 the counter keeps stepping and wraps at 24 bits). Factor ``n``
 therefore passes every ``n``-th win, and factor 0 passes nothing. The counter clears on a pass even
 when the Initiate is then vetoed. The accepted counter steps when the Initiate is issued for the
 class. Minimum bias has its own raw counter (crossings with a request) and accepted counter
@@ -262,7 +272,8 @@ In C1 of aligned crossing ``m`` (port crossing ``q = m+2``) the slot ``m+4`` is 
   and its issued mask (entry mask AND NOT busy) is not zero.
 * Else the minimum-bias candidate exists when minimum bias was requested, entry 64 is Initiate,
   and its issued mask is not zero.
-* A candidate whose entry is Initiate but whose issued mask is zero counts a busy suppression.
+* A crossing in which the class or the minimum-bias entry is Initiate but its issued mask is zero,
+  and no Initiate candidate exists, counts one busy suppression.
 
 An Initiate is decided for the candidate when a token is available, the history queue has credit,
 and deadtime allows. When it is vetoed, every rule that blocks counts in its own veto counter, and
@@ -281,8 +292,8 @@ response           a response waits, and slots ``n-1`` and ``n-2`` both carry In
 =================  =====================================================================================
 
 Each bucket has a level and a leak counter. In every C1 of a running crossing, first the leak
-counter steps, and when it reaches ``BUCKETi_PERIOD`` it clears and the level falls by one (not
-below zero). Then the rule is checked. An Initiate then raises the level by one. A bucket with
+counter steps, and when it is then equal to or above ``BUCKETi_PERIOD`` it clears and the level
+falls by one (not below zero). Then the rule is checked. An Initiate then raises the level by one. A bucket with
 period 0 holds level and counter at zero.
 
 Token pool
@@ -447,8 +458,9 @@ There are two tables. Table 0 is active after reset, and both read as zero. A lu
 crossing ``s`` makes the other table active for crossings ``s`` and later, and freezes the table
 that held crossings before ``s``. Reads of ``LUMI_BIN`` return the frozen table, which holds the
 sums of the crossings between the two latest swaps (or since reset). A bin that was not hit in
-that interval reads zero. A write of ``LUMI_SWAP_AT`` waits while the previous swap's background
-work runs.
+that interval reads zero. A read completed from port crossing ``s+4`` on returns the table frozen
+at ``s``, and a read completed in crossings ``s`` to ``s+3`` may return either table. A write of
+``LUMI_SWAP_AT`` waits while the previous swap's background work runs.
 
 Configuration shadowing and requests
 ------------------------------------
@@ -479,11 +491,31 @@ Snapshots and counters
 ----------------------
 
 A snapshot at crossing ``s`` copies every counter at once into its snapshot copy, which is what
-software reads. Counters of aligned-crossing events (prescale, minimum bias, input counters, link
-faults, glitches, vetoes) hold the counts of crossings before ``s``. Counters of port events
-(returns, responses, issued commands, records, timing faults) hold the counts of the port
-crossings before ``s+3``. Counters keep running. Event counters are 48 bits wide, and fault,
-veto and port counters 32 bits. Both wrap.
+software reads. Counters keep running. Event counters are 48 bits wide, and fault, veto and port
+counters 32 bits. Both wrap. Each counter counts events of one kind of crossing, and the snapshot
+holds the events of the crossings before a boundary:
+
+=================================================================  ======================  ===========
+Counters                                                           Event crossing          Holds
+=================================================================  ======================  ===========
+CRC_ERRORS, SLIPS                                                  port crossing of the    ``< s``
+                                                                   frame
+MISSING, HOT_EVENTS, STUCK_EVENTS                                  aligned crossing        ``< s``
+GLITCHES                                                           port crossing of the    ``< s``
+                                                                   sample
+RAW, ACCEPTED, MB_RAW, MB_ACCEPTED, INPUT_COUNT, INITIATES,        aligned crossing        ``< s``
+BUSY_SUPPRESSED, every VETO counter
+RET_VALID, RET_UNKNOWN, RET_DUPLICATE, RESP_VALID, RESP_BAD_CMD,   port crossing ``q`` of  ``< s+3``
+RESP_BAD_TOKEN, STALE_FOUND, ABORTS, ACCEPTS                       the step that handles
+                                                                   it (slot ``q+1``)
+RECORDS_SENT                                                       port crossing of the    ``< s+3``
+                                                                   transfer
+TIMING_FAULTS, LATE_REQUESTS                                       port crossing of the    ``< s``
+                                                                   strobe or the write
+=================================================================  ======================  ===========
+
+Reads of a snapshot counter wait while its snapshot is being copied. A read completed from port
+crossing ``s+4`` on returns the new snapshot.
 
 A 48-bit value is read as two words. Reading the low word latches the high word, and the next
 read of the high word of the same page returns the latched value, so the value never tears.
@@ -718,4 +750,7 @@ Offset         Name                Access  Reset  Content
 0x8000+8b      LUMI_BIN[b]         RO      0      48-bit bin ``b`` of the frozen table
 =============  ==================  ======  =====  ===========================================
 
-Addresses in a page beyond the registers listed are unmapped and end with ``pslverr_o``.
+Addresses in a page beyond the registers listed are unmapped and end with ``pslverr_o``, and so
+does an address that is not a multiple of four and a write to a register that is read-only or
+read-pops. Registers of channels, classes and bits beyond the build's sizes are mapped, read zero
+and ignore writes. All 65 action entries exist at every class count.

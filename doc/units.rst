@@ -107,7 +107,9 @@ Swaps, snapshots and busy signals
 Each unit applies a flag when the flagged crossing's marker reaches its stage: ``tt_link_rx`` in
 A, ``tt_class`` and ``tt_lumi`` in C0, ``tt_prescale`` and ``tt_cmd`` in C1, ``tt_history`` and
 ``tt_token`` in C2 (port crossing ``s+3``). Snapshots of port-event counters (returns, responses,
-commands, records) are taken at the start of port crossing ``s+3``.
+Aborts and Accepts, records) are taken at the start of port crossing ``s+3``, and those of
+``tt_regs`` (timing faults, late requests) at phase 0 of crossing ``s``. The table in the interface
+specification, section "Snapshots and counters", gives the boundary of every counter.
 
 ``swap_busy_o`` is high while a bank copy after a swap runs, ``snap_busy_o`` while a snapshot
 copy runs, and ``lumi_busy_o`` while the luminosity scrub runs. ``init_done_o`` rises once a unit
