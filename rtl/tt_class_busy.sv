@@ -64,6 +64,8 @@ module tt_class_busy
 
   // LINE FILTERS
   // Every line leaves reset idle with a saturated count, so its first high sample is no glitch.
+  // The filter depends on the count alone, so a raised hold makes a line that went low less
+  // than the new hold ago busy again from the swap.
   logic [N_PARTITIONS-1:0][HOLD_BITS-1:0] low_count_q;  // consecutive low samples, saturating
   logic [N_PARTITIONS-1:0]                filtered_q;
   logic [N_PARTITIONS-1:0][ ACC_BITS-1:0] acc_q;  // glitches of the current port crossing
@@ -88,10 +90,12 @@ module tt_class_busy
         end else if (low_count_q[line] != LOW_LIMIT) begin
           low_count_q[line] <= low_count_q[line] + 1'b1;
         end
-        filtered_q[line] <= busy_i[line] || (filtered_q[line] && below_less);
+        filtered_q[line] <= busy_i[line] || below_less;
         acc_q[line] <= (phase0_i ? '0 : acc_q[line]) + ACC_BITS'(glitch[line]);
       end
     end
+
+    `TT_ASSERT(idle_after_hold, (!busy_i[line] && !below_less) |=> !filtered_q[line])
   end
 
   assign filtered_o = filtered_q;
@@ -131,7 +135,6 @@ module tt_class_busy
   for (genvar line = 0; line < N_PARTITIONS; line++) begin : g_check
     `TT_ASSERT(busy_at_once, busy_i[line] |=> filtered_q[line])
     `TT_ASSERT(no_glitch_when_passing, !hold_set |-> !glitch[line])
-    `TT_ASSERT(idle_stays_idle, (!filtered_q[line] && !busy_i[line]) |=> !filtered_q[line])
   end
   `TT_ASSERT(pass_through, !hold_set |=> (filtered_q == $past(busy_i)))
   `TT_ASSERT(glitch_pulse, glitch_q |=> !glitch_q)
