@@ -146,13 +146,17 @@ def run_one(row, build):
         lines = handle.readlines()
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "gone", "line no longer matches the table"
+        # Edits above the line move it; the mutant follows its text while that text is unique.
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "gone", "line no longer matches the table"
+        number = matches[0]
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
     command = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build",
-               os.path.join(work, "build"), "--only", row["test"], "--jobs", "1"]
+               os.path.join(work, "build"), "--only", row["test"], "--jobs", "2"]
     proc = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           text=True, env=dict(os.environ, TT_ROOT=work))
     log = proc.stdout

@@ -93,6 +93,8 @@ module tt_tb;
   string   first_error = "";
   bit      finished = 1'b0;
   bit      verbose = 1'b0;
+  longint  trace_from = -1;  // crossings whose inputs are printed
+  longint  trace_to = -1;
   bit      test_started = 1'b0;
 
   // TIMEBASE
@@ -186,6 +188,8 @@ module tt_tb;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("MAX_ERRORS=%d", max_errors));
     verbose = $test$plusargs("VERBOSE");
+    void'($value$plusargs("TRACE_FROM=%d", trace_from));
+    void'($value$plusargs("TRACE_TO=%d", trace_to));
     rng_seed(seed);
     tt_tb_error_limit(1000000);
     tt_model_init(N_CHANNELS, N_CLASSES, N_TOKENS, ALIGN_DEPTH);

@@ -407,7 +407,7 @@
     longint crossing;
     crossing = (locked && q >= 0) ? q : 0;
     raise = longint'(data) > crossing + 1 ? longint'(data) : crossing + 1;
-    if (verbose && addr >= 16'(REG_SWAP_AT) && addr <= 16'(REG_XID_LOAD_VALUE)) begin
+    if (verbose && addr >= 16'(REG_SWAP_AT) && addr < 16'h0200) begin
       $display("[%0t] crossing %0d phase %0d: write 0x%04h = %0d%s", $time, q, phase, addr, data,
                longint'(data) < crossing + 1 && addr <= 16'(REG_XID_LOAD_AT) ? " (late)" : "");
     end
@@ -537,6 +537,14 @@
       end
       running = locked && q >= 0;
       returns_this_cycle = 0;
+
+      if (running && q >= trace_from && q <= trace_to) begin
+        $display("TRACE crossing %0d phase %0d: strobe %0d links %h busy %08h lumi %04h pol %h resp %0d/%0d ret %b/%b rec %0d/%0d apb %0d%0d%0d cmd %0d %016h",
+                 q, phase, bc_strobe_i, link_valid_i, busy_i, lumi_i, polarization_i,
+                 s_axis_resp_tvalid_i, s_axis_resp_tready_o, ret_tvalid, ret_tready,
+                 m_axis_tt_tvalid_o, m_axis_tt_tready_i, psel_i, penable_i, pready_o, cmd_valid_o,
+                 cmd_word_o);
+      end
 
       // crossing events
       if (running && bc_strobe_i && phase != 0) tt_model_bad_strobe();

@@ -59,16 +59,17 @@ runs the 10^6-crossing token test. A single test runs as
 build/tb/default/Vtt_tb +TEST=random +SEED=3
 ```
 
-with `+MAX_ERRORS=n` to continue past the first mismatch and `+VERBOSE` to print request writes.
+with `+MAX_ERRORS=n` to continue past the first mismatch, `+VERBOSE` to print request writes and
+`+TRACE_FROM=a +TRACE_TO=b` to print every port of crossings `a` to `b` cycle by cycle.
 Tests that fail for a listed reason go into `dv/tests/known_issues.txt`, one pattern such as
 `small/lumi/*` and its reason per line.
 
 | Test | Stimulus |
 | --- | --- |
 | `smoke` | a few classes, actions, factors and two swaps, clean traffic, error accesses |
-| `random` | random classes and traffic with responses, returns and record backpressure |
+| `random` | random classes, deadtime, busy hold and masks, traffic with responses, returns and record backpressure |
 | `crc` | every 1-, 2- and 3-bit error of the 44-bit frame, no class may fire |
-| `links` | missing, extra and out-of-window frames, slips either way, strobe faults |
+| `links` | missing, extra and out-of-window frames, slips either way, strobe faults, latency changes |
 | `reset` | resets at random phases, accesses in the first cycle after, ID loads |
 | `tokens` | duplicate, unknown and stale returns, races, Abort behind 40 entries |
 | `token_random` | random returns with faults and conservation checks |
@@ -78,3 +79,4 @@ Tests that fail for a listed reason go into `dv/tests/known_issues.txt`, one pat
 | `history` | past and future windows 0 to 3 and 2,047, a stalled record stream |
 | `lumi` | bin sequences, swaps on a bin, idle bins, swaps on a trigger crossing |
 | `corner` | old frames after an ID load, lowered factors, responses into an empty FIFO |
+| `rates` | stuck and hot bits over two rate windows with automatic masks |
