@@ -473,7 +473,9 @@ values then become the active ones. Comparisons use the 32-bit crossing number. 
 a request register before its request is raised replaces the crossing.
 
 Two settings act on port events rather than on aligned crossings. ``BUSY_HOLD`` applies to the
-busy filter from the first cycle of port crossing ``s+1``, and ``AGE_LIMIT`` to the age scans of
+busy filter from the first cycle of port crossing ``s+1``, with the low samples taken before it
+counted in ``r``, so a raised hold makes a line that went low less than the new hold ago busy
+again, and ``AGE_LIMIT`` to the age scans of
 port crossings ``s+3`` and later. ``ALIGN_LATENCY`` applies to ``A(s)``.
 
 ``SNAP_AT``, ``LUMI_SWAP_AT``, ``PTR_RESET_AT`` and ``XID_LOAD_AT`` work the same way. The
@@ -514,7 +516,8 @@ TIMING_FAULTS, LATE_REQUESTS                                       port crossing
                                                                    strobe or the write
 =================================================================  ======================  ===========
 
-Reads of a snapshot counter wait while its snapshot is being copied. A read completed from port
+INITIATES, ABORTS and ACCEPTS of a snapshot at ``s`` therefore cover the slots up to and including
+slot ``s+3``. Reads of a snapshot counter wait while its snapshot is being copied. A read completed from port
 crossing ``s+4`` on returns the new snapshot.
 
 A 48-bit value is read as two words. Reading the low word latches the high word, and the next

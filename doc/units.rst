@@ -111,6 +111,9 @@ Aborts and Accepts, records) are taken at the start of port crossing ``s+3``, an
 ``tt_regs`` (timing faults, late requests) at phase 0 of crossing ``s``. The table in the interface
 specification, section "Snapshots and counters", gives the boundary of every counter.
 
+``tt_class`` keeps an active-bank bit and a dirty bit per class row. A row commit writes the
+inactive bank and marks the row dirty, and a swap flips the dirty rows, so the class table needs
+no copy after a swap and its ``swap_busy_o`` stays low. ``tt_cmd`` copies its action table.
 ``swap_busy_o`` is high while a bank copy after a swap runs, ``snap_busy_o`` while a snapshot
 copy runs, and ``lumi_busy_o`` while the luminosity scrub runs. ``init_done_o`` rises once a unit
 has initialised its RAMs, and it must be high before crossing 1024.
