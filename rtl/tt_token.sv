@@ -484,7 +484,7 @@ module tt_token
       .count_valid_i    (source_hot & {N_RETURN_PORTS{result_valid_q}}),
       .count_unknown_i  (source_hot & {N_RETURN_PORTS{result_unknown_q}}),
       .count_duplicate_i(source_hot & {N_RETURN_PORTS{result_duplicate_q}}),
-      .count_stale_i    (mark_stale),
+      .count_stale_i    (stale_event_q),
       .free_count_i     (free_count),
       .allocated_count_i(allocated_q),
       .stale_empty_i    (stale_empty),

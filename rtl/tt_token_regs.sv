@@ -14,7 +14,7 @@ module tt_token_regs
     input logic [N_RETURN_PORTS-1:0] count_valid_i,
     input logic [N_RETURN_PORTS-1:0] count_unknown_i,
     input logic [N_RETURN_PORTS-1:0] count_duplicate_i,
-    input logic count_stale_i,
+    input logic count_stale_i,  // a cycle after the scan, in phase 0 of the next crossing
     // live values
     input logic [COUNT_BITS-1:0] free_count_i,
     input logic [COUNT_BITS-1:0] allocated_count_i,
@@ -89,7 +89,7 @@ module tt_token_regs
       valid_snap_q       <= valid_q;
       unknown_snap_q     <= unknown_q;
       duplicate_snap_q   <= duplicate_q;
-      stale_found_snap_q <= stale_found_q;
+      stale_found_snap_q <= stale_found_q + counter_t'(count_stale_i);
     end
   end
 
