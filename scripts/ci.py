@@ -7,7 +7,7 @@ import sys
 
 CHECKS = ["lint-verilator", "lint-slang", "elab", "model-selftest"]
 COUNTED = ["test", "mutants"]
-TOTAL = re.compile(r"^(\d+) passed, (\d+) failed")
+TOTAL = re.compile(r"^(\d+) passed, (\d+) failed")  # only unindented closing lines
 
 
 def run(target):

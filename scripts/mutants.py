@@ -155,36 +155,117 @@ def run_one(row, build):
     lines[number] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    command = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build",
-               os.path.join(work, "build"), "--only", row["test"], "--jobs", "2"]
-    proc = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                          text=True, env=dict(os.environ, TT_ROOT=work))
-    log = proc.stdout
+    # Patterns of the unit testbenches start with the unit's name, the others are top-level tests.
+    patterns = [p.strip() for p in row["test"].split("+") if p.strip()]
+    unit = [p for p in patterns if p.split("/")[0] in ("token", "link")]
+    top = [p for p in patterns if p not in unit]
+    commands = []
+    if top:
+        commands.append([sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build",
+                         os.path.join(work, "build"), "--jobs", "2"] +
+                        [arg for p in top for arg in ("--only", p)])
+    if unit:
+        commands.append([sys.executable, os.path.join(work, "dv", "unit", "run_unit.py"),
+                         "--build", os.path.join(work, "build", "unit"), "--jobs", "2"] +
+                        [arg for p in unit for arg in ("--only", p)])
+    log = ""
+    failed_any = False
+    for command in commands:
+        proc = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, env=dict(os.environ, TT_ROOT=work))
+        log += proc.stdout
+        failed_any = failed_any or proc.returncode != 0
     if "BUILD FAILED" in log or "build failed" in log.lower():
         return row, "no-build", log[-400:]
     if re.search(r"^0 passed, 0 failed", log, re.M):
         return row, "not-run", log[-400:]
-    killed = proc.returncode != 0 and re.search(r"^\d+ passed, [1-9]\d* failed", log, re.M)
+    killed = failed_any and re.search(r"^\d+ passed, [1-9]\d* failed", log, re.M)
     return row, "killed" if killed else "survived", log[-400:]
+
+
+EQY_TEMPLATE = """[gold]
+read_slang -D SYNTHESIS -I {rtl} {files_gold} --top {top}
+prep -top {top}
+memory_map
+flatten
+
+[gate]
+read_slang -D SYNTHESIS -I {rtl} {files_gate} --top {top}
+prep -top {top}
+memory_map
+flatten
+
+[strategy sat]
+use sat
+depth 5
+"""
+
+
+def prove(args):
+    row = {r["id"]: r for r in read_table()}[args.id]
+    work = os.path.join(args.build, "mutants-eqy", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    gold = os.path.join(ROOT, row["file"])
+    gate = os.path.join(work, os.path.basename(row["file"]))
+    with open(gold) as handle:
+        lines = handle.readlines()
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) != 1:
+        print(f"{row['id']}: line not found once")
+        return 1
+    indent = lines[matches[0]][:len(lines[matches[0]]) - len(lines[matches[0]].lstrip())]
+    lines[matches[0]] = indent + row["new"] + "\n"
+    with open(gate, "w") as handle:
+        handle.writelines(lines)
+    base = [os.path.join(ROOT, "rtl", "tt_pkg.sv"), os.path.join(ROOT, "rtl", "tt_ram_sp.sv")]
+    prefix = UNIT_PREFIX[row["unit"]]
+    unit_files = sorted(os.path.join(ROOT, "rtl", n) for n in os.listdir(os.path.join(ROOT, "rtl"))
+                        if n.startswith(prefix) and n.endswith(".sv"))
+    gate_files = [gate if f == gold else f for f in unit_files]
+    config = EQY_TEMPLATE.format(rtl=os.path.join(ROOT, "rtl"), top=args.top or row["unit"],
+                                 files_gold=" ".join(base + unit_files),
+                                 files_gate=" ".join(base + gate_files))
+    path = os.path.join(work, "mutant.eqy")
+    with open(path, "w") as handle:
+        handle.write(config)
+    proc = subprocess.run(["eqy", "-f", path, "-d", os.path.join(work, "run")], cwd=work,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    proved = proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
+    print(f"{row['id']}: {'proved equivalent' if proved else 'NOT proved equivalent'}")
+    print(f"{1 if proved else 0} passed, {0 if proved else 1} failed")
+    return 0 if proved else 1
+
+
+def read_resolutions():
+    path = os.path.join(ROOT, "dv", "mutants", "resolutions.tsv")
+    if not os.path.exists(path):
+        return {}
+    with open(path) as handle:
+        return {r["id"]: r for r in csv.DictReader(handle, delimiter="\t")}
 
 
 def run(args):
     rows = [r for r in read_table() if not args.units or r["unit"] in args.units.split(",")]
-    waived = set()
-    waiver_path = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
-    if os.path.exists(waiver_path):
-        with open(waiver_path) as handle:
-            waived = {r["id"] for r in csv.DictReader(handle, delimiter="\t")}
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids.split(",")]
+    resolutions = read_resolutions()
+    waived = {k for k, r in resolutions.items() if r["resolution"] in ("waived", "equivalent")}
+    if sum(r["resolution"] == "waived" for r in resolutions.values()) > 2:
+        print("more than two mutants waived")
+        print("0 passed, 1 failed")
+        return 1
     build = os.path.join(args.build, "mutants")
     os.makedirs(build, exist_ok=True)
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, tail in pool.map(lambda r: run_one(r, build), rows):
             ok = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
+            note = resolutions.get(row["id"], {}).get("resolution", "")
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}"
-                  f"{' (waived)' if ok and verdict != 'killed' else ''}")
+                  f"{f' ({note})' if ok and verdict != 'killed' else ''}")
             if not ok:
-                print(tail)
+                print("\n".join("    | " + line for line in tail.splitlines()))
             passed += ok
             failed += not ok
     print(f"{passed} passed, {failed} failed")
@@ -198,12 +279,17 @@ def main():
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--seed", default="tattler-tcu")
     d.add_argument("--test", default="default/random/1")
+    p = sub.add_parser("prove")
+    p.add_argument("id")
+    p.add_argument("--top", default="")
+    p.add_argument("--build", default=os.path.join(ROOT, "build"))
     r = sub.add_parser("run")
     r.add_argument("--build", default=os.path.join(ROOT, "build"))
     r.add_argument("--units", default="")
+    r.add_argument("--ids", default="")
     r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":
