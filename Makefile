@@ -11,12 +11,12 @@ PYTHON ?= python3
 MUTANT_UNITS ?=
 MUTANT_JOBS ?= 4
 
-.PHONY: all lint lint-verilator lint-slang elab test test-top test-unit model-selftest mutants ci help
+.PHONY: all lint lint-verilator lint-slang elab test test-top test-unit model-selftest mutants coverage formal ci help
 
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test test-long mutants ci | model synth (outside CI)"
+	@echo "targets: lint elab test coverage formal mutants ci | test-long model synth (outside CI)"
 
 ci:
 	$(PYTHON) $(TT_ROOT)/scripts/ci.py
@@ -48,6 +48,12 @@ test-unit:
 mutants:
 	$(PYTHON) $(TT_ROOT)/scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS) \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+
+coverage:
+	$(PYTHON) $(TT_ROOT)/scripts/coverage.py --build $(BUILD)/cov
+
+formal:
+	$(PYTHON) $(TT_ROOT)/formal/run.py --build $(BUILD)/formal --jobs 3
 
 model-selftest:
 	mkdir -p $(BUILD)/model
