@@ -41,6 +41,11 @@ TESTS = [
     ("lumi", ["default", "small"], [1], 400),
     ("corner", ["default", "small"], [1], 300),
     ("rates", ["default", "small"], [1], 600),
+    ("irq", ["default", "small"], [1], 400),
+    ("busy", ["default", "small"], [1], 400),
+    ("minbias", ["default", "small"], [1], 300),
+    ("shadow", ["default", "small"], [1], 400),
+    ("swaps", ["default", "small"], [1], 400),
 ]
 
 LONG_TESTS = [

@@ -92,6 +92,7 @@ module tt_tb;
   int      max_errors = 1;
   string   first_error = "";
   bit      finished = 1'b0;
+  bit      finish_requested = 1'b0;  // taken at the next rising edge
   bit      verbose = 1'b0;
   longint  trace_from = -1;  // crossings whose inputs are printed
   longint  trace_to = -1;
@@ -121,33 +122,42 @@ module tt_tb;
   bit      ptr_pending = 1'b0;
   longint  ptr_raise = 0;
   longint  swaps_raised = 0;
+  longint  swap_raise_log[$];
   longint  last_swap_raised = -1;
   bit      snap_pending = 1'b0;
   longint  snap_raise = 0;
   longint  snap_capture_at = -1;  // port crossing s+3 of the latest snapshot
+  bit      lumi_pending = 1'b0;
+  longint  lumi_raise = 0;
 
   `include "tt_tb_drivers.svh"
   `include "tt_tb_monitor.svh"
+  `include "tt_tb_spec.svh"
   `include "tt_tb_config.svh"
   `include "tt_tb_tests.svh"
+  `include "tt_tb_tests_faults.svh"
+  `include "tt_tb_tests_config.svh"
 
   // ERRORS AND END OF TEST
   function automatic void fail(string message);
     error_count++;
     if (error_count == 1) first_error = message;
     $display("[%0t] ERROR crossing %0d phase %0d: %s", $time, q, phase, message);
-    if (error_count >= max_errors) finish_test();
+    if (error_count >= max_errors) finish_requested = 1'b1;
   endfunction
 
   function automatic void print_figures();
     $display("FIGURE slots compared with the model: %0d", slots_compared);
-    $display("FIGURE slot crossing ID equal to the aligned ID of crossing n-4 (27 cycles after aligned input): %0d of %0d slots",
-             slots_id_ok, slots_id_checked);
+    $display("FIGURE fixed latency: %0d of %0d slots at phase 0 carry the aligned ID of crossing n-4 (27 cycles after its aligned input), cmd_valid_o low in the %0d other cycles",
+             slots_id_ok, slots_id_checked, cmd_low_checked);
     $display("FIGURE records compared with the model: %0d, with their Initiate: %0d", records_compared,
              records_matched);
     $display("FIGURE responses issued: %0d, bound checked: %0d, longest delay %0d crossings (k=%0d, bound %0d), worst delay/bound %0d/%0d",
              responses_issued, responses_bounded, worst_delay, worst_delay_ahead,
              4 * (worst_delay_ahead + 1), worst_ratio_delay, worst_ratio_bound);
+    $display("FIGURE response bound 4(k+1): %0d responses checked, largest k %0d, smallest margin %0d crossings (delay %0d with k=%0d), smallest margin to slot a+4+3k %0d",
+             responses_bounded, largest_ahead, smallest_margin, smallest_margin_delay,
+             smallest_margin_ahead, smallest_tight_margin);
     $display("FIGURE deepest response backlog seen by the model: %0d entries ahead", deepest_ahead);
     $display("FIGURE token conservation checks (free + allocated = %0d): %0d, FREE_COUNT equal to the model: %0d",
              N_TOKENS, conservation_checks, free_count_checks);
@@ -155,6 +165,7 @@ module tt_tb;
              apb_reads, apb_writes);
     $display("FIGURE crossings run: %0d, Initiates seen: %0d, resets: %0d", q + 1, initiates_seen,
              reset_count);
+    print_spec_figures();
   endfunction
 
   function automatic void finish_test();
@@ -170,16 +181,20 @@ module tt_tb;
   endfunction
 
   // WATCHDOG AND ASSERTIONS
+  // A failure or the end of a test only sets finish_requested, and this block ends the run.
+  // Functions are inlined at every call site, and a finish_test behind every fail call made
+  // the generated C++ ten times larger.
   always @(posedge clk_i) begin
     cycle_count++;
     if (tt_tb_error_count() > 0 && !finished) begin
       fail("RTL assertion failed (see the %Error line above)");
-      finish_test();
+      finish_requested = 1'b1;
     end
     if (watchdog_cycles > 0 && cycle_count > watchdog_cycles) begin
       fail($sformatf("watchdog expired after %0d cycles", cycle_count));
-      finish_test();
+      finish_requested = 1'b1;
     end
+    if (finish_requested) finish_test();
   end
 
   // MAIN
@@ -201,7 +216,7 @@ module tt_tb;
     #2;
     if (!test_started) begin
       fail($sformatf("unknown test %s", test_name));
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 

@@ -269,6 +269,9 @@
 
   // TOKEN CONSERVATION AT A QUIET POINT
   // All partitions are held busy so no Initiate is issued, and the streams drain first.
+  // quiet_hold keeps the stale poller's reclaims away from the two count reads.
+  bit quiet_hold = 1'b0;
+
   task automatic quiet_point_check();
     logic [N_PARTITIONS-1:0] saved_force;
     logic [31:0]             free_count;
@@ -277,6 +280,7 @@
     int                      polls;
     saved_force = busy_force;
     busy_force = '1;
+    quiet_hold = 1'b1;
     wait_crossings(6);
     polls = 0;
     while (resp_queue.size() > 0 || ret_queue0.size() > 0 || ret_queue1.size() > 0 ||
@@ -314,6 +318,7 @@
     $display("[%0t] quiet point at crossing %0d: free %0d, allocated %0d, model free %0d", $time,
              q, free_count, allocated, model_free);
     busy_force = saved_force;
+    quiet_hold = 1'b0;
   endtask
 
   // TRAFFIC

@@ -11,6 +11,7 @@
   localparam int unsigned PAYLOAD_RANDOM = 0;
   localparam int unsigned PAYLOAD_FIXED = 1;
   localparam int unsigned PAYLOAD_SPARSE = 2;  // each bit set with probability 1/4
+  localparam int unsigned PAYLOAD_DEMAND = 3;  // payload of a listed class, or zero
 
   typedef struct {
     longint at;
@@ -29,6 +30,9 @@
   logic [15:0]           link_force_one[N_CHANNELS];
   logic [15:0]           link_force_zero[N_CHANNELS];
   int                    payload_mode = PAYLOAD_RANDOM;
+  int                    demand_pct = 0;
+  int                    demand_classes[$];
+  int                    demand_banks = 0;  // bank payloads when not zero
   int                    link_drop_permille = 0;
   link_event_t           link_events[$];
   logic [FRAME_BITS-1:0] plan_frame[N_CHANNELS][PHASES];
@@ -50,6 +54,15 @@
   logic [N_PARTITIONS-1:0] busy_script[$];  // one value per cycle, ORed in
   int                      busy_left[N_PARTITIONS];
 
+  // Pulses of 1 to busy_pulse_max cycles with gaps of 1 to busy_gap_max cycles, so most gaps
+  // are shorter than the hold, and an occasional long pause that lets the line go idle.
+  logic [N_PARTITIONS-1:0] busy_pulse_mask = '0;
+  int                      busy_pulse_max = 3;
+  int                      busy_gap_max = 8;
+  int                      busy_pause_pct[N_PARTITIONS];
+  int                      busy_high_left[N_PARTITIONS];
+  int                      busy_low_left[N_PARTITIONS];
+
   // LUMINOSITY DRIVER
   typedef struct {
     logic [LUMI_BITS-1:0] lumi;
@@ -64,6 +77,8 @@
   int strobe_missing_permille = 0;
   longint strobe_extra_count = 0;
   longint strobe_missing_count = 0;
+  int     strobe_wrong_phase = -1;  // one strobe in this phase
+  longint strobe_wrong_count = 0;
 
   // STREAMS
   typedef struct {
@@ -106,6 +121,7 @@
   bit          apb_completed = 1'b0;
   int          apb_wait = 0;
   int          apb_gap_pct = 30;
+  longint      apb_setup_crossing = -1;  // of the latest access
 
   // what the first cycle after a reset presented
   bit          release_apb = 1'b0;
@@ -154,6 +170,7 @@
     snap_pending = 1'b0;
     snap_capture_at = -1;
     last_swap_raised = -1;
+    spec_reset();
     after_reset = 1'b1;
   endfunction
 
@@ -162,6 +179,11 @@
     logic [XID_BITS-1:0] local_now;
     logic [EVT_BITS-1:0] event_now;
     int unsigned         index;
+    bit                  swap_now;
+    bit                  snap_now;
+    bit                  lumi_now;
+    bit                  xid_now;
+    bit                  ptr_now;
     index = int'(q % RING);
     if (q == 0) begin
       local_now = '0;
@@ -170,29 +192,37 @@
       local_now = local_id[int'((q - 1) % RING)] + 1'b1;
       event_now = event_addr[int'((q - 1) % RING)] + 1'b1;
     end
-    if (swap_pending && q >= swap_raise) begin
+    swap_now = swap_pending && q >= swap_raise;
+    snap_now = snap_pending && q >= snap_raise;
+    lumi_now = lumi_pending && q >= lumi_raise;
+    xid_now = xid_pending && q >= xid_raise;
+    ptr_now = ptr_pending && q >= ptr_raise;
+    if (swap_now) begin
       latency_active = latency_shadow;
       swap_pending = 1'b0;
       swaps_raised++;
+      swap_raise_log.push_back(q);
       last_swap_raised = q;
     end
     if (q == snap_capture_at) capture_records();
     if (q == snap_capture_at + 1) capture_commands();
-    if (snap_pending && q >= snap_raise) begin
+    if (snap_now) begin
       snap_pending = 1'b0;
       snap_capture_at = q + 3;
     end
-    if (xid_pending && q >= xid_raise) begin
+    if (lumi_now) lumi_pending = 1'b0;
+    if (xid_now) begin
       local_now = xid_load_value;
       xid_pending = 1'b0;
     end
-    if (ptr_pending && q >= ptr_raise) begin
+    if (ptr_now) begin
       event_now = evt_reset_value;
       ptr_pending = 1'b0;
     end
     local_id[index] = local_now;
     event_addr[index] = event_now;
     aligned_id[index] = local_now - latency_active;
+    spec_crossing_start(swap_now, snap_now, lumi_now, ptr_now, xid_now);
     plan_links();
   endfunction
 
@@ -230,6 +260,20 @@
     case (payload_mode)
       PAYLOAD_FIXED: payload = link_payload[channel];
       PAYLOAD_SPARSE: payload = 16'(rnd32() & rnd32());
+      PAYLOAD_DEMAND: begin
+        int candidates[$];
+        payload = '0;
+        if (chance(demand_pct)) begin
+          foreach (demand_classes[i]) begin
+            if (demand_classes[i] % N_CHANNELS == channel) candidates.push_back(demand_classes[i]);
+          end
+          if (candidates.size() > 0) begin
+            int k;
+            k = candidates[rnd(candidates.size())];
+            payload = demand_banks > 0 ? bank_payload(int'(rnd(demand_banks)), k) : demand_payload(k);
+          end
+        end
+      end
       default: payload = 16'(rnd32());
     endcase
     payload = payload | (link_hot[channel] & 16'(rnd32() | rnd32()));
@@ -317,6 +361,19 @@
         value[p] = 1'b1;
       end
     end
+    for (int p = 0; p < N_PARTITIONS; p++) begin
+      if (!busy_pulse_mask[p]) continue;
+      if (busy_high_left[p] > 0) begin
+        busy_high_left[p]--;
+        value[p] = 1'b1;
+      end else if (busy_low_left[p] > 0) begin
+        busy_low_left[p]--;
+      end else begin
+        value[p] = 1'b1;
+        busy_high_left[p] = rnd_range(1, busy_pulse_max) - 1;
+        busy_low_left[p] = chance(busy_pause_pct[p]) ? rnd_range(50, 400) : rnd_range(1, busy_gap_max);
+      end
+    end
     return value;
   endfunction
 
@@ -395,6 +452,7 @@
     pprot_i = 3'(rnd(8));
     apb_state = APB_SETUP;
     apb_wait = 0;
+    apb_setup_crossing = q;
   endfunction
 
   function automatic void drive_apb();
@@ -473,6 +531,11 @@
           chance_permille(strobe_extra_permille)) begin
         bc_strobe_i = 1'b1;
         strobe_extra_count++;
+      end
+      if (strobe_wrong_phase > 0 && strobe_count == strobe_wrong_phase) begin
+        bc_strobe_i = 1'b1;
+        strobe_wrong_phase = -1;
+        strobe_wrong_count++;
       end
     end
 

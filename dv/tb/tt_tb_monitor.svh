@@ -5,6 +5,7 @@
   longint      slots_compared = 0;
   longint      slots_id_checked = 0;
   longint      slots_id_ok = 0;
+  longint      cmd_low_checked = 0;  // cycles other than phase 0 with cmd_valid_o low
   longint      initiates_seen = 0;
   longint      model_free = 0;
   int          model_protocol_errors = 0;
@@ -47,6 +48,11 @@
   int                worst_delay_ahead = 0;
   longint            worst_ratio_delay = 0;
   longint            worst_ratio_bound = 1;
+  int                largest_ahead = -1;  // largest k of a response issued within its bound
+  longint            smallest_margin = -1;  // bound less delay, over every bounded response
+  longint            smallest_tight_margin = -1;  // slot a+4+3k less the issue slot
+  longint            smallest_margin_delay = 0;
+  int                smallest_margin_ahead = 0;
   int                deepest_ahead = -1;
   int                last_ahead = -1;  // of the latest response accepted
 
@@ -177,6 +183,20 @@
         worst_ratio_delay = delay;
         worst_ratio_bound = bound;
       end
+      if (delay > 4 + 3 * pending_responses[found].ahead) begin
+        fail($sformatf("response %016h accepted in crossing %0d with %0d entries ahead issued in slot %0d, after slot a+4+3k = %0d",
+                       word, pending_responses[found].accepted, pending_responses[found].ahead, slot,
+                       pending_responses[found].accepted + 4 + 3 * pending_responses[found].ahead));
+      end
+      if (4 + 3 * pending_responses[found].ahead - delay < smallest_tight_margin || smallest_tight_margin < 0) begin
+        smallest_tight_margin = 4 + 3 * pending_responses[found].ahead - delay;
+      end
+      if (pending_responses[found].ahead > largest_ahead) largest_ahead = pending_responses[found].ahead;
+      if (smallest_margin < 0 || bound - delay < smallest_margin) begin
+        smallest_margin = bound - delay;
+        smallest_margin_delay = delay;
+        smallest_margin_ahead = pending_responses[found].ahead;
+      end
     end
     pending_responses.delete(found);
   endfunction
@@ -234,6 +254,7 @@
       if (N_CHANNELS < MAX_CHANNELS && record[101:86] >> N_CHANNELS != 0) begin
         fail($sformatf("record %032h marks unused channels valid", record));
       end
+      spec_record(record, crossing);
     end
   endfunction
 
@@ -280,6 +301,7 @@
         previous_cmd[1] == CMD_INITIATE && previous_cmd[2] == CMD_INITIATE) begin
       fail($sformatf("slot %0d is the fourth Initiate in a row", q));
     end
+    spec_mb_slot(q, command);
 
     case (command)
       CMD_INITIATE: begin
@@ -309,6 +331,7 @@
         initiate.word = word;
         initiates.push_back(initiate);
         match_records();
+        spec_initiate(q, word);
         on_initiate(q, word);
       end
       CMD_ABORT, CMD_ACCEPT: match_response(q, word);
@@ -393,7 +416,10 @@
       REG_CMD_COUNTERS + 4: expected = 32'(snap_port_count[CMD_ABORT]);
       REG_CMD_COUNTERS + 8: expected = 32'(snap_port_count[CMD_ACCEPT]);
       REG_RECORDS_SENT: expected = 32'(snap_records_taken);
-      default: return;
+      default: begin
+        spec_read(addr, data);
+        return;
+      end
     endcase
     if (data != expected) begin
       fail($sformatf("APB read 0x%04h: expected %08h from the specification, seen %08h", addr,
@@ -411,6 +437,7 @@
       $display("[%0t] crossing %0d phase %0d: write 0x%04h = %0d%s", $time, q, phase, addr, data,
                longint'(data) < crossing + 1 && addr <= 16'(REG_XID_LOAD_AT) ? " (late)" : "");
     end
+    spec_write(addr, data);
     case (32'(addr))
       REG_ALIGN_LATENCY: latency_shadow = data[11:0];
       REG_XID_LOAD_VALUE: xid_load_value = data[11:0];
@@ -422,6 +449,10 @@
       REG_SNAP_AT: begin
         snap_pending = 1'b1;
         snap_raise = raise;
+      end
+      REG_LUMI_SWAP_AT: begin
+        lumi_pending = 1'b1;
+        lumi_raise = raise;
       end
       REG_XID_LOAD_AT: begin
         xid_pending = 1'b1;
@@ -537,6 +568,7 @@
       end
       running = locked && q >= 0;
       returns_this_cycle = 0;
+      spec_cycle();
 
       if (running && q >= trace_from && q <= trace_to) begin
         $display("TRACE crossing %0d phase %0d: strobe %0d links %h busy %08h lumi %04h pol %h resp %0d/%0d ret %b/%b rec %0d/%0d apb %0d%0d%0d cmd %0d %016h",
@@ -561,6 +593,8 @@
         check_command();
       end else if (cmd_valid_o) begin
         fail($sformatf("cmd_valid_o high in phase %0d of crossing %0d", phase, q));
+      end else if (running) begin
+        cmd_low_checked++;
       end
 
       // stream inputs

@@ -98,6 +98,7 @@ package tt_tb_pkg;
   localparam int unsigned ST_LUMI_BUSY = 7;
   localparam int unsigned ST_PTR_PENDING = 8;
   localparam int unsigned ST_XID_PENDING = 9;
+  localparam int unsigned ST_LUMI_TABLE = 10;
 
   // IRQ_STATUS BITS
   localparam int unsigned IRQ_TIMING = 0;
@@ -105,6 +106,9 @@ package tt_tb_pkg;
   localparam int unsigned IRQ_CRC = 2;
   localparam int unsigned IRQ_SLIP = 3;
   localparam int unsigned IRQ_MISSING = 4;
+  localparam int unsigned IRQ_HOT = 5;
+  localparam int unsigned IRQ_STUCK = 6;
+  localparam int unsigned IRQ_GLITCH = 7;
   localparam int unsigned IRQ_UNKNOWN_RET = 8;
   localparam int unsigned IRQ_DUPLICATE_RET = 9;
   localparam int unsigned IRQ_INVALID_RESP = 10;
@@ -112,6 +116,7 @@ package tt_tb_pkg;
   localparam int unsigned IRQ_DEADTIME = 12;
   localparam int unsigned IRQ_TOKEN_VETO = 13;
   localparam int unsigned IRQ_HISTORY_VETO = 14;
+  localparam logic [31:0] IRQ_ALL = 32'h0000_7FFF;
 
   // PAGE 1, LINK RECEIVER
   localparam int unsigned REG_SW_MASK = 'h1000;
@@ -156,6 +161,16 @@ package tt_tb_pkg;
   localparam int unsigned REG_ACTION_MASK = 'h5004;
   localparam int unsigned REG_CMD_COUNTERS = 'h5400;
   localparam int unsigned N_CMD_COUNTERS = 14;
+  localparam int unsigned REG_INITIATES = 'h5400;
+  localparam int unsigned REG_RESP_BAD_CMD = 'h5410;
+  localparam int unsigned REG_RESP_BAD_TOKEN = 'h5414;
+  localparam int unsigned REG_VETO_TOKEN = 'h5418;
+  localparam int unsigned REG_VETO_HISTORY = 'h541C;
+  localparam int unsigned REG_VETO_GAP = 'h5420;
+  localparam int unsigned REG_VETO_BUCKET0 = 'h5424;
+  localparam int unsigned REG_VETO_BUCKET1 = 'h5428;
+  localparam int unsigned REG_VETO_RUN = 'h542C;
+  localparam int unsigned REG_VETO_RESPONSE = 'h5430;
   localparam int unsigned REG_RESP_OCCUPANCY = 'h5440;
 
   // PAGE 6, HISTORY

@@ -95,9 +95,11 @@
     forever begin
       wait_crossings(150);
       for (int i = 0; i < STALE_DEPTH; i++) begin
+        while (quiet_hold) @(negedge clk_i);
         apb_read(REG_STALE, data);
         if (!data[31]) break;
         stale_reclaimed++;
+        while (quiet_hold) @(negedge clk_i);
         apb_write(REG_RECLAIM, {8'b0, data[23:0]});
       end
     end
@@ -991,14 +993,18 @@
   endtask
 
   task automatic test_rates();
-    longint window_end;
+    localparam logic [31:0] RATE_BITS = (32'h1 << IRQ_HOT) | (32'h1 << IRQ_STUCK);
+    longint      window_end;
+    longint      middle;
     logic [31:0] data;
+    int          groups[$];
     watchdog_cycles = 2000000;
     wait_lock();
     links_clean();
     configure_random_run(3, 1, 1);
     apb_write(REG_HOT_THRESHOLD, 40000);
     apb_write(REG_LINK_CTRL, 3);
+    apb_write(REG_NOFIRE + 4 * 3, 16'h0002);
     arm_swap_at_start();
     streams_random();
     link_force_one[0] = 16'h0001;
@@ -1006,13 +1012,21 @@
     link_hot[0] = 16'h0004;
     link_hot[1 % N_CHANNELS] = link_hot[1 % N_CHANNELS] | 16'h8000;
     link_force_zero[2 % N_CHANNELS] = link_force_zero[2 % N_CHANNELS] | 16'h00F0;
+    run_crossings(8);
+    apb_write(REG_IRQ_STATUS, RATE_BITS);
 
     // first window
     window_end = INIT_XINGS + 65536;
+    // Channel 3 carries no frame through the second window, whose other payloads are sparse.
+    // Both start before the register reads, which take longer than 40 crossings at 16 channels.
     wait_until_crossing(window_end - 40);
+    irq_expect('0, IRQ_ALL & ~RATE_BITS, "before the first window end");
+    link_on[3] = 1'b0;
+    payload_mode = PAYLOAD_SPARSE;
     read_rate_registers();
     wait_until_crossing(window_end + 20);
     read_rate_registers();
+    irq_case("first window end", RATE_BITS, IRQ_ALL & ~RATE_BITS, 1'b0);
 
     // bit 0 no longer stuck, one automatic mask word cleared by software
     link_force_one[0] = '0;
@@ -1020,10 +1034,32 @@
     apb_write(REG_AUTO_MASK, data & 32'h8000_0004);
     apb_touch(REG_AUTO_MASK);
 
+    // NOFIRE[3] 0x0002 to 0x0001, HOT_THRESHOLD 32767 and LINK_CTRL 1 at the middle crossing s,
+    // so bits 0 and 1 of channel 3 count 32768 each and are hot only if the swap is exact.
+    middle = window_end + 32768;
+    wait_until_crossing(middle - 60);
+    apb_write(REG_NOFIRE + 4 * 3, 16'h0001);
+    apb_write(REG_HOT_THRESHOLD, 32767);
+    apb_write(REG_LINK_CTRL, 1);
+    request_at(REG_SWAP_AT, middle);
+
     // second window
     window_end = window_end + 65536;
     wait_until_crossing(window_end + 20);
     read_rate_registers();
+    apb_read(REG_HOT + 4, data);
+    if (data[17:16] != 2'b11) fail($sformatf("HOT[1] %08h: bits 0 and 1 of channel 3 not hot", data));
+    apb_read(REG_STUCK0 + 4, data);
+    if (data[31:18] != '1) fail($sformatf("STUCK0[1] %08h: bits 2 to 15 of channel 3 not stuck at zero", data));
+    apb_read(REG_AUTO_MASK + 4, data);
+    if (data[17:16] != 2'b11 || data[31:18] != '0) begin
+      fail($sformatf("AUTO_MASK[1] %08h: channel 3 should mask its hot bits 0 and 1 only", data));
+    end
+    irq_case("second window end", RATE_BITS, IRQ_ALL & ~RATE_BITS, 1'b0);
+    link_on[3] = 1'b1;
+    payload_mode = PAYLOAD_RANDOM;
+    groups = '{1, 2, 15};
+    require_shadow_groups(groups);
     drain_and_finish(1);
   endtask
 
@@ -1034,7 +1070,7 @@
     if (test_name == "smoke") begin
       test_started = 1'b1;
       test_smoke();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1043,7 +1079,7 @@
     if (test_name == "random") begin
       test_started = 1'b1;
       test_random();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1052,7 +1088,7 @@
     if (test_name == "crc") begin
       test_started = 1'b1;
       test_crc();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1061,7 +1097,7 @@
     if (test_name == "links") begin
       test_started = 1'b1;
       test_links();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1070,7 +1106,7 @@
     if (test_name == "reset") begin
       test_started = 1'b1;
       test_reset();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1079,7 +1115,7 @@
     if (test_name == "tokens") begin
       test_started = 1'b1;
       test_tokens();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1088,7 +1124,7 @@
     if (test_name == "token_random") begin
       test_started = 1'b1;
       test_token_random();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1097,7 +1133,7 @@
     if (test_name == "long") begin
       test_started = 1'b1;
       test_long();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1106,7 +1142,7 @@
     if (test_name == "resp_bound") begin
       test_started = 1'b1;
       test_resp_bound();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1115,7 +1151,7 @@
     if (test_name == "deadtime") begin
       test_started = 1'b1;
       test_deadtime();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1124,7 +1160,7 @@
     if (test_name == "history") begin
       test_started = 1'b1;
       test_history();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1133,7 +1169,7 @@
     if (test_name == "lumi") begin
       test_started = 1'b1;
       test_lumi();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1142,7 +1178,7 @@
     if (test_name == "rates") begin
       test_started = 1'b1;
       test_rates();
-      finish_test();
+      finish_requested = 1'b1;
     end
   end
 
@@ -1151,6 +1187,51 @@
     if (test_name == "corner") begin
       test_started = 1'b1;
       test_corner();
-      finish_test();
+      finish_requested = 1'b1;
+    end
+  end
+
+  initial begin
+    #1;
+    if (test_name == "irq") begin
+      test_started = 1'b1;
+      test_irq();
+      finish_requested = 1'b1;
+    end
+  end
+
+  initial begin
+    #1;
+    if (test_name == "busy") begin
+      test_started = 1'b1;
+      test_busy();
+      finish_requested = 1'b1;
+    end
+  end
+
+  initial begin
+    #1;
+    if (test_name == "minbias") begin
+      test_started = 1'b1;
+      test_minbias();
+      finish_requested = 1'b1;
+    end
+  end
+
+  initial begin
+    #1;
+    if (test_name == "shadow") begin
+      test_started = 1'b1;
+      test_shadow();
+      finish_requested = 1'b1;
+    end
+  end
+
+  initial begin
+    #1;
+    if (test_name == "swaps") begin
+      test_started = 1'b1;
+      test_swaps();
+      finish_requested = 1'b1;
     end
   end

@@ -1,0 +1,210 @@
+Verification
+============
+
+The top-level testbench drives ``tattler_tcu`` through its ports only and compares it with the C
+reference model, which it calls over DPI-C. Every event of a port crossing is reported to the
+model in cycle order, the model then runs the crossing, and its results are compared with what the
+block presents. Rules that the model does not predict, or that we want checked by a second
+implementation, are checked by the testbench itself from the interface specification. The
+testbench never reads a value from inside the block.
+
+Testbench
+---------
+
+All inputs change at the falling edge and all outputs are sampled at the rising edge, so the
+testbench sees each cycle exactly as the block does. It numbers crossings itself from the strobe
+it drives, and it keeps the local ID, event address and alignment latency of every crossing from
+the requests it writes.
+
+===========================  ====================================================================
+File                         Content
+===========================  ====================================================================
+``tt_tb_pkg.sv``             DPI-C imports, register addresses, frame CRC, random number generator
+``tt_tb.sv``                 clock, reset, DUT, timebase and crossing IDs, verdict and figures
+``tt_tb_drivers.svh``        strobe, links, busy, luminosity, streams and APB drivers
+``tt_tb_monitor.svh``        sampling, model calls and the scoreboards
+``tt_tb_spec.svh``           checks written from the specification: busy filter, minimum bias,
+                             STATUS, ``irq_o``, shadow-register bookkeeping
+``tt_tb_config.svh``         APB tasks, table and request helpers, traffic generator, drain
+``tt_tb_tests.svh``          the first test sequences and the dispatch, one process per test
+``tt_tb_tests_faults.svh``   sticky bits and interrupt, busy glitches, minimum-bias rate
+``tt_tb_tests_config.svh``   shadow registers, swap pairs, snapshot reads
+``tt_tb_errors.cpp``         simulator error count, so an assertion failure ends with a verdict
+``tt_tb.vlt``                width waivers for testbench arithmetic
+===========================  ====================================================================
+
+The random stimulus comes from a private xorshift generator seeded by ``+SEED``, so a test and
+seed give the same run on every machine.
+
+Verilator inlines every task and function at each call site and unrolls loops of up to 64
+iterations with constant bounds. Tests that repeat a sequence therefore loop over a queue (which is
+not unrolled) and keep one call site per heavy task, and a failure only sets a flag that one
+always block turns into the verdict and the figures. Without this the generated C++ grows from
+about 20 MB to over 250 MB and the build takes several times longer.
+
+Reference model
+---------------
+
+The model (``dv/model/tt_model.c``) follows the interface specification, section "Order of events
+within a crossing", step by step. The testbench calls it as follows.
+
+* In every cycle of a running crossing it reports a strobe in a wrong phase, every link frame, the
+  busy lines, and at phase 0 the luminosity and polarization inputs.
+* It reports every accepted response, return and reclaim write, and every record transfer.
+* At the last cycle of crossing ``q`` it calls ``tt_model_end_crossing``, then takes the command
+  word of slot ``q+1``, the records closed so far, the free count and the entries ahead of a
+  response accepted in ``q``.
+* Every completed APB access goes to the model. A write returns the expected ``pslverr_o``. A read
+  returns the expected data, or "not predicted" for live values (``STATUS``, ``IRQ_STATUS``,
+  ``XNUM``, occupancies, free and allocated counts) and for reads that may show either copy (a
+  snapshot counter in crossings ``s`` to ``s+3``, a luminosity bin in ``s`` to ``s+3``, rate flags
+  at a window end), or ``pslverr_o``.
+
+The model also counts stimulus that the block should have refused (a third return in a crossing,
+a response before crossing 1024), and the testbench fails on any such count.
+
+Checks
+------
+
+Against the model:
+
+* the command word at phase 0 of every crossing from crossing 4, with ``cmd_valid_o`` low in
+  every other cycle;
+* every record transfer, in stream order;
+* every APB read the model predicts, and ``pslverr_o`` of every access;
+* ``FREE_COUNT`` at quiet points, where all partitions are held busy and the streams have drained.
+
+From the specification, by the testbench alone:
+
+* the crossing-ID field of slot ``n`` equals the aligned ID of crossing ``n-4``, Ignore carries no
+  fields, start-up slots carry Ignore, no fourth Initiate in a row, and the minimum gap where a test
+  enables it;
+* every record matches the token, crossing ID, DAQ command, mask, crossing number and event
+  address of its Initiate, every Initiate yields one record, and the record's minimum-bias flag
+  equals the testbench's own minimum-bias counter for its crossing;
+* every response issued was accepted, and a valid response accepted in crossing ``a`` with ``k``
+  entries ahead is issued by slot ``a+4+3k``, which is inside the bound of ``4(k+1)`` crossings;
+* the issued mask of every Initiate shares no partition with the busy vector of its crossing,
+  which the testbench filters itself from the ``busy_i`` history it drove, with ``BUSY_HOLD``
+  taken from port crossing ``s+1`` of its swap;
+* ``GLITCHES[p]`` and ``MB_RAW`` equal the testbench's own counts of the crossings before the
+  latest snapshot, read from ``s+4`` on;
+* ``STATUS``: locked, running, the five pending bits against the requests the testbench wrote
+  (one crossing of margin on each side of a raise), the busy bits low before the first raise, and
+  the active luminosity table against the number of luminosity swaps;
+* ``irq_o`` low whenever ``IRQ_ENABLE`` is zero, and high within two cycles of an ``IRQ_STATUS``
+  read that shows an enabled bit;
+* stream tready low before crossing 1024, at most one return per cycle and two per crossing, one
+  response per crossing, records hold until taken and carry ``tlast``, and a closed record is
+  presented in the next crossing whose tready is high throughout;
+* ``FREE_COUNT + ALLOCATED_COUNT = N_TOKENS``, ``ID``, ``PARAMS``, ``XNUM``, ``XID``, and the
+  snapshot copies of ``INITIATES``, ``ABORTS``, ``ACCEPTS`` and ``RECORDS_SENT`` counted from the
+  ports.
+
+Directed tests add their own checks, listed with the tests below. A cycle watchdog, an APB wait
+limit and any RTL assertion end the run with ``FAIL``.
+
+Running
+-------
+
+``make test`` builds the four variants and runs the list in ``dv/run_tests.py``. ``make test-long``
+runs the 10^6-crossing token test. A single test runs as::
+
+    build/tb/default/Vtt_tb +TEST=random +SEED=3
+
+with ``+MAX_ERRORS=n`` to continue past the first mismatch, ``+VERBOSE`` to print request writes
+and ``+TRACE_FROM=a +TRACE_TO=b`` to print every port of crossings ``a`` to ``b`` cycle by cycle.
+A test that fails for a known reason is listed in ``dv/tests/known_issues.txt`` with one pattern
+(such as ``small/lumi/*``) and the reason per line. It is then reported as ``KNOWN`` and does not
+fail the run, and a listed test that passes is pointed out.
+
+======  ==================================  ===========================================
+Name    Channels, classes, tokens, depth    Used by
+======  ==================================  ===========================================
+default 16, 64, 4096, 32                    every test
+small   4, 16, 256, 4                       most tests
+narrow  4, 64, 4096, 32                     ``smoke``, ``random``
+wide    16, 16, 256, 4                      ``smoke``, ``random``
+======  ==================================  ===========================================
+
+Tests
+-----
+
+=================  ===============================================================================
+Test               Stimulus and what it measures
+=================  ===============================================================================
+``smoke``          a few classes, actions, factors and two swaps, clean traffic, error accesses
+``random``         random classes, deadtime, busy hold and masks, traffic with responses, returns
+                   and record backpressure
+``crc``            every 1-, 2- and 3-bit error of the 44-bit frame, no class may fire, and
+                   ``CRC_ERRORS`` equal to the frames corrupted
+``links``          missing, extra and out-of-window frames, slips either way, strobe faults,
+                   alignment latency changes
+``reset``          resets at random phases, accesses in the first cycle after, ID loads
+``tokens``         duplicate, unknown and stale returns, races, Abort behind 40 entries
+``token_random``   random returns with faults and conservation checks
+``long``           the same for 10^6 crossings (``make test-long`` only)
+``resp_bound``     saturating triggers and a full-rate response burst up to a full FIFO
+``deadtime``       each deadtime rule alone, then together, with the veto counters
+``history``        past and future windows 0 to 3 and 2,047, a stalled record stream
+``lumi``           bin sequences, swaps on a bin, idle bins, swaps on a trigger crossing
+``corner``         old frames after an ID load, lowered factors, responses into an empty FIFO
+``rates``          stuck and hot bits over two rate windows with automatic masks; the hot and
+                   stuck sticky bits after each window end; ``NOFIRE``, ``HOT_THRESHOLD`` and
+                   ``LINK_CTRL`` swapped at the middle crossing of the second window while channel
+                   3 carries no frame, so two bits count exactly one more than the threshold and
+                   are flagged hot only if the swap takes effect at its crossing
+``irq``            every request's STATUS pending bit and both luminosity tables, then one case per
+                   fault kind: strobe in a wrong phase, late request, CRC error, slip, missing
+                   frame, busy glitch, unknown and duplicate return, bad response command and
+                   token, stale token, minimum gap, each bucket, run of four, response rule, empty
+                   token pool and used-up history credit. Each case reads its counter before and
+                   after (step of one, or at least one for the pool and the credit), then checks
+                   that its sticky bit is set and no other, that ``irq_o`` follows
+                   ``IRQ_ENABLE``, that W1C of the other bits leaves it and W1C of its own clears
+                   it
+``busy``           pulses with gaps shorter and longer than the hold on 24 partitions, demand
+                   triggers and minimum bias, ``BUSY_HOLD`` swapped through 0, 1, 3, 17, 40, 4, 64
+                   and 9, with ``GLITCHES`` read after each
+``minbias``        no class, the minimum-bias entry alone with factors 7, 3, 1, 2, 1, 4, 200, 20
+                   and 0 and minimum gaps 0 to 3: every slot is predicted by the testbench's own
+                   minimum-bias counter and the run-of-four and gap rules, and ``MB_RAW`` and
+                   ``MB_ACCEPTED`` are compared with its counts
+``shadow``         every shadow register other than the three of ``rates`` written and swapped ten
+                   crossings ahead under continuous triggers, busy traffic, responses and returns;
+                   ``AGE_LIMIT`` swapped so the keeper token's scan falls in ``s+2`` (old limit)
+                   and in ``s+3`` (new limit)
+``swaps``          five pairs of configuration swaps as close as software can request them, with
+                   class, action and factor tables that differ per bank and payloads of every bank
+                   on the links; a snapshot and a swap on one trigger crossing; ``RAW[k]`` and
+                   ``ACCEPTED[k]`` of every class read from ``s+4`` of a snapshot taken under heavy
+                   triggering, with ``ACCEPTED`` also counted from the records
+=================  ===============================================================================
+
+Every test prints its figures with ``FIGURE`` lines: fixed latency (slots checked), records,
+response bound (largest ``k`` and smallest margin), token conservation, APB reads predicted, busy
+filter, STATUS bits and the shadow registers taken through a swap.
+
+Results
+-------
+
+RESULTS_TO_FILL
+
+Known weaknesses
+----------------
+
+* The testbench checks the issued mask against the filtered busy lines, but it does not derive
+  the issued mask itself: that the mask equals the entry mask less the busy partitions comes from
+  the model.
+* ``STATUS`` busy bits are only checked low before the first raise, because the length of a bank
+  copy, snapshot copy or scrub is not specified. Pending bits are not checked in the crossing
+  before and after a raise.
+* ``irq_o`` is checked at ``IRQ_STATUS`` reads, in the ``irq`` and ``rates`` cases and whenever
+  ``IRQ_ENABLE`` is zero. A fault that sets a bit between two reads is not timed.
+* ``NOFIRE`` and ``HOT_THRESHOLD`` only show at a rate window end, so they are taken through a
+  swap in ``rates`` only, on the default and small builds.
+* The hot and stuck sticky bits are checked at two window ends of one test. Every other fault is
+  injected once per build in ``irq``.
+* ``ACCEPTED[k]`` is counted from the records independently, ``RAW[k]`` only from the model
+  (the testbench checks ``RAW[k] >= ACCEPTED[k]``).
+* Seeds are fixed. The random tests run on one to four seeds.
