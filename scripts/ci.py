@@ -6,7 +6,7 @@ import subprocess
 import sys
 
 CHECKS = ["lint-verilator", "lint-slang", "elab", "model-selftest"]
-COUNTED = ["test", "mutants"]
+COUNTED = ["test", "coverage", "formal", "mutants"]
 TOTAL = re.compile(r"^(\d+) passed, (\d+) failed")  # only unindented closing lines
 
 
