@@ -1,0 +1,52 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= tattler_tcu
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export TT_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+TT_RTL_FILES := $(shell sed -e 's|$${TT_ROOT}|$(TT_ROOT)|' -e '/^+incdir/d' $(TT_ROOT)/rtl/tattler_tcu.f)
+TT_MACRO_MODELS := $(wildcard $(TT_ROOT)/dv/macros/*.sv)
+TT_UNITS = tt_regs tt_link_rx tt_class tt_prescale tt_cmd tt_token tt_history tt_lumi
+
+# BUILD SIZE
+# TT_SIZE=reduced builds the smallest sizes of the interface specification, in its own
+# FLOW_VARIANT folder so it never overwrites the default build.
+TT_SIZE ?= default
+ifeq ($(TT_SIZE),reduced)
+TT_SIZE_DEFINES = -D TT_N_CHANNELS=4 -D TT_N_CLASSES=16 -D TT_N_TOKENS=256 -D TT_ALIGN_DEPTH=4
+export FLOW_VARIANT = reduced
+else ifneq ($(TT_SIZE),default)
+$(error TT_SIZE must be default or reduced)
+endif
+
+export VERILOG_FILES = $(TT_RTL_FILES) $(TT_MACRO_MODELS)
+export VERILOG_INCLUDE_DIRS = $(TT_ROOT)/rtl
+export VERILOG_DEFINES = -D TT_RAM_MACROS $(TT_SIZE_DEFINES)
+export SDC_FILE = $(TT_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+# Slang names each module after its instance path, so the units are kept by those names.
+ifeq ($(DESIGN_NAME),tattler_tcu)
+export SYNTH_KEEP_MODULES = $(foreach unit,$(TT_UNITS),$(unit)$$tattler_tcu.u_$(patsubst tt_%,%,$(unit)))
+endif
+
+# RAM MACROS
+TT_MACROS = fakeram7_64x256 fakeram_256x64 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(TT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(TT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export TNS_END_PERCENT = 100
