@@ -65,12 +65,18 @@ model-selftest:
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_DIR ?= $(BUILD)/synth
 
+SYNTH_TOP ?= tattler_tcu
+TT_SIZE ?= default
+SYNTH_FLOW = cd $(SYNTH_DIR) && TMPDIR=/tmp TERM=xterm $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(TT_ROOT)/syn/config.mk WORK_HOME=$(SYNTH_DIR) DESIGN_NAME=$(SYNTH_TOP) \
+  TT_SIZE=$(TT_SIZE)
+
 .PHONY: synth
 synth:
 	mkdir -p $(SYNTH_DIR)
-	cd $(SYNTH_DIR) && TMPDIR=/tmp TERM=xterm $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(TT_ROOT)/syn/config.mk WORK_HOME=$(SYNTH_DIR) synth
-	$(PYTHON) $(TT_ROOT)/syn/report_synth.py $(SYNTH_DIR)
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) RUN_SCRIPT=$(TT_ROOT)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_synth_sta run
+	$(PYTHON) $(TT_ROOT)/syn/report_synth.py $(SYNTH_DIR) --design $(SYNTH_TOP) --size $(TT_SIZE)
 
 # PROTOCOL MODEL (outside CI)
 RUMUR ?= rumur

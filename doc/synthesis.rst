@@ -143,10 +143,11 @@ Unit             Slack (ps)   Levels  Startpoint                                
 ``tt_lumi``      1,873.7      13      ``u_lumi/u_acc.scrub_bin_q[1]``             table 1 macro of ``u_lumi/u_acc``
 ===============  ===========  ======  ==========================================  ============================================
 
-The deepest logic after a RAM read is in ``tt_token``. The phase-8 age check compares the row
+The tightest path after a RAM read is in ``tt_token``. The phase-8 age check compares the row
 read from the token state RAM with the age window, and its result loads the stale FIFO in the
-same cycle (15 levels, 1,791.3 ps slack, ``make synth``). The path holds a compare but no add,
-because the stale counter counts from the registered ``stale_event_q`` a cycle later.
+same cycle (15 levels, 1,791.3 ps slack, ``make synth``). The path holds the compare and the FIFO
+write select but no add, because the stale counter counts from the registered ``stale_event_q``
+a cycle later.
 
 Every failing hold path fails by less than the 50 ps clock uncertainty, so with no uncertainty the
 worst hold slack is +2.3 ps. The worst ones run from ``u_cmd/decision_o`` straight into the
@@ -155,7 +156,7 @@ uncertainty. The flow repairs hold after clock tree synthesis, which is where th
 meant to be fixed.
 
 The netlist has 78 pins over the 320 ps slew limit and none over the capacitance limit. All 78 are
-loads of the ``phase[0]`` and ``phase[2]`` nets, each driven by an ``INVx1`` inside ``tt_regs``
+pins on the ``phase[0]`` and ``phase[2]`` nets, each driven by an ``INVx1`` inside ``tt_regs``
 and loaded in every unit. ABC cannot buffer across the kept unit boundaries, and the flow's design
 repair after global placement buffers such nets.
 

@@ -124,7 +124,9 @@ def build_variant(variant, build_root, jobs):
         "-Wno-fatal",
         # -O1 compiles the large test coroutines much faster than the default -Os, and the
         # tests run for seconds either way.
-        "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
+        # TT_SIM_OPT=-O0 trades run time for build time where a build serves one short test.
+        "-MAKEFLAGS", "OPT_FAST={0} OPT_SLOW=-O0 OPT_GLOBAL={0}".format(
+            os.environ.get("TT_SIM_OPT", "-O1")),
         "-j", str(jobs),
         "-f", str(ROOT / "rtl" / "tattler_tcu.f"),
         f"+incdir+{TB_DIR}",

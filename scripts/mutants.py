@@ -172,7 +172,7 @@ def run_one(row, build):
     failed_any = False
     for command in commands:
         proc = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, env=dict(os.environ, TT_ROOT=work))
+                              text=True, env=dict(os.environ, TT_ROOT=work, TT_SIM_OPT="-O0"))
         log += proc.stdout
         failed_any = failed_any or proc.returncode != 0
     if "BUILD FAILED" in log or "build failed" in log.lower():
@@ -258,12 +258,18 @@ def run(args):
     build = os.path.join(args.build, "mutants")
     os.makedirs(build, exist_ok=True)
     passed = failed = 0
+    # A mutant proved equivalent is not run again; its proof is `scripts/mutants.py prove ID`.
+    def job(row):
+        if resolutions.get(row["id"], {}).get("resolution") == "equivalent":
+            return row, "equivalent", ""
+        return run_one(row, build)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, tail in pool.map(lambda r: run_one(r, build), rows):
-            ok = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
+        for row, verdict, tail in pool.map(job, rows):
+            ok = verdict in ("killed", "equivalent") or (verdict == "survived" and row["id"] in waived)
             note = resolutions.get(row["id"], {}).get("resolution", "")
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}"
-                  f"{f' ({note})' if ok and verdict != 'killed' else ''}")
+                  f"{f' ({note})' if ok and verdict == 'survived' else ''}")
             if not ok:
                 print("\n".join("    | " + line for line in tail.splitlines()))
             passed += ok
