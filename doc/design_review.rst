@@ -26,35 +26,35 @@ Faults and fixes
      - A valid return marks T returned and keeps it allocated. When the response FIFO holds any
        entry, a release marker goes through the FIFO and T is freed when it reaches the head.
        Responses are checked once, on acceptance.
-     - not yet run
+     - ``tokens`` (Abort then return behind 40 queued entries), ``make model``, SVA ``response_from_fifo`` in ``tt_cmd``
    * - R2
      - A response accepted late in crossing a, with the FIFO empty, can leave at a+5 or a+6,
        because the slots already decided and the run-of-four rule allow Initiates there.
      - high
      - Deadtime forbids three Initiates in a row while a response waits. With S3, a response
        accepted in crossing a is eligible for slot a+2, and the bound is slot a+4+3k.
-     - not yet run
+     - ``resp_bound`` (saturating triggers, bound checked for every response), ``make model``
    * - R3
      - A luminosity bin not hit during one active interval reads back the sum from two
        activations earlier, because its one-bit epoch matches again.
      - high
      - A background scrub rewrites the stale bins of the frozen table as zero in the table's
        epoch. The next luminosity swap request waits until it ends.
-     - not yet run
+     - ``lumi`` (a bin idle for an interval, then three swaps)
    * - R4
      - A veto bit (one a class requires to be zero) goes hot and is auto-masked to zero, and the
        class then fires whenever the veto was set.
      - high
      - Masked bits travel as a vector beside the word. A class that reads a masked bit cannot
        fire, nor count as an input or an interaction.
-     - not yet run
+     - not yet run as a directed test; ``rates`` masks hot bits under random classes
    * - R5
      - After a reset of the block alone, the local crossing ID restarts and every channel slips
        for ever. A positional FIFO also never re-absorbs a one-crossing slip.
      - high
      - The crossing-ID counter is loaded at a programmed crossing. Slots are addressed by
        crossing ID and preloaded with placeholders, and an arrival-offset change counts one slip.
-     - not yet run
+     - ``reset`` (resets in mid-traffic, crossing-ID loads), ``links`` (slips of one crossing either way)
    * - R6
      - A second swap requested during the class-bank copy activates a bank that is half old and
        half new.
@@ -67,50 +67,50 @@ Faults and fixes
        swap.
      - medium
      - Forward from the add and the write-back stages, matching table and bin.
-     - not yet run
+     - ``lumi`` (b, c, b; b, b, b; one bin across a swap)
    * - R8
      - A response burst at one beat per cycle writes the single-port response RAM every cycle,
        so the head cannot be read and the bound is missed.
      - medium
      - At most one response is accepted per crossing, which leaves the head reads their cycles.
-     - not yet run
+     - ``resp_bound`` (full-rate response burst)
    * - R9
      - Even at 4 channels, 16 classes and 256 tokens the block stays near 60,000 to 70,000
        cells, because the busy logic, luminosity, response FIFO and queue do not shrink.
      - medium
      - make pnr runs unit by unit at reduced sizes from one configuration and SDC, and make synth
        covers the whole block.
-     - not yet run
+     - ``make synth``
    * - R10
      - The listed record fields add up to 137 bits against a one-beat 128-bit record.
      - low
      - The record carries the DAQ command and the issued mask, not the whole action word,
        because its trigger command is always Initiate.
-     - not yet run
+     - every record compared field by field with the model in all top-level tests
    * - R11
      - A future window of two crossings cannot close on entry, because the interaction flag of
        crossing t+2 is final only a crossing later.
      - low
      - A record closes once the interaction count through t+F is final.
-     - not yet run
+     - ``history`` (windows 0, 1, 2, 3 and 2,047)
    * - S1
      - A crossing-ID load (or a lower alignment latency) leaves frames of old IDs in slots that
        the new aligned IDs read, and no ID is checked on reading, so an old frame fires a class.
      - high
      - When the aligned ID is not the previous one plus one, every slot of every channel reads as
        a placeholder and every tracked offset is dropped.
-     - not yet run
+     - ``corner`` (old frames after a crossing-ID load), ``tt_link_rx`` unit test ``flush``
    * - S2
      - With an equality compare, lowering a prescale or minimum-bias factor below the running
        count silences the class until the 24-bit counter wraps (up to about 46 hours).
      - medium
      - Both prescalers fire and clear when the stepped count is greater than or equal to the
        factor. Factor zero still disables.
-     - not yet run
+     - ``corner`` (factors lowered below the count)
    * - S3
      - A response accepted in crossing a into an empty FIFO, eligible only for slot a+3, misses
        the bound when slot a+2 has no Initiate and slots a+3 and a+4 carry Initiates.
      - medium
      - A response accepted in crossing a is checked and staged in crossing a+1 and can take slot
        a+2.
-     - not yet run
+     - ``corner`` (response into an empty FIFO), ``make model``
