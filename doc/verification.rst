@@ -26,7 +26,8 @@ File                         Content
 ``tt_tb_spec.svh``           checks written from the specification: busy filter, minimum bias,
                              STATUS, ``irq_o``, shadow-register bookkeeping
 ``tt_tb_config.svh``         APB tasks, table and request helpers, traffic generator, drain
-``tt_tb_tests.svh``          the first test sequences and the dispatch, one process per test
+``tt_tb_tests.svh``          sequences of ``smoke`` to ``rates`` and the dispatch, one process
+                             per test
 ``tt_tb_tests_faults.svh``   sticky bits and interrupt, busy glitches, minimum-bias rate
 ``tt_tb_tests_config.svh``   shadow registers, swap pairs, snapshot reads
 ``tt_tb_errors.cpp``         simulator error count, so an assertion failure ends with a verdict
@@ -39,8 +40,8 @@ seed give the same run on every machine.
 Verilator inlines every task and function at each call site and unrolls loops of up to 64
 iterations with constant bounds. Tests that repeat a sequence therefore loop over a queue (which is
 not unrolled) and keep one call site per heavy task, and a failure only sets a flag that one
-always block turns into the verdict and the figures. Without this the generated C++ grows from
-about 20 MB to over 250 MB and the build takes several times longer.
+always block turns into the verdict and the figures. Without this the generated C++ of the
+default build grew from about 21 MB to about 250 MB.
 
 Reference model
 ---------------
@@ -48,8 +49,8 @@ Reference model
 The model (``dv/model/tt_model.c``) follows the interface specification, section "Order of events
 within a crossing", step by step. The testbench calls it as follows.
 
-* In every cycle of a running crossing it reports a strobe in a wrong phase, every link frame, the
-  busy lines, and at phase 0 the luminosity and polarization inputs.
+* In every cycle from crossing 0 on it reports a strobe in a wrong phase, every link frame and
+  the busy lines, and at phase 0 the luminosity and polarization inputs.
 * It reports every accepted response, return and reclaim write, and every record transfer.
 * At the last cycle of crossing ``q`` it calls ``tt_model_end_crossing``, then takes the command
   word of slot ``q+1``, the records closed so far, the free count and the entries ahead of a
@@ -118,14 +119,14 @@ A test that fails for a known reason is listed in ``dv/tests/known_issues.txt`` 
 (such as ``small/lumi/*``) and the reason per line. It is then reported as ``KNOWN`` and does not
 fail the run, and a listed test that passes is pointed out.
 
-======  ==================================  ===========================================
-Name    Channels, classes, tokens, depth    Used by
-======  ==================================  ===========================================
-default 16, 64, 4096, 32                    every test
-small   4, 16, 256, 4                       most tests
-narrow  4, 64, 4096, 32                     ``smoke``, ``random``
-wide    16, 16, 256, 4                      ``smoke``, ``random``
-======  ==================================  ===========================================
+===========  ==================================  ==========================================
+Variant      Channels, classes, tokens, depth    Tests
+===========  ==================================  ==========================================
+``default``  16, 64, 4096, 32                    every test
+``small``    4, 16, 256, 4                       every test except ``long``
+``narrow``   4, 64, 4096, 32                     ``smoke``, ``random``
+``wide``     16, 16, 256, 4                      ``smoke``, ``random``
+===========  ==================================  ==========================================
 
 Tests
 -----
@@ -149,11 +150,11 @@ Test               Stimulus and what it measures
 ``history``        past and future windows 0 to 3 and 2,047, a stalled record stream
 ``lumi``           bin sequences, swaps on a bin, idle bins, swaps on a trigger crossing
 ``corner``         old frames after an ID load, lowered factors, responses into an empty FIFO
-``rates``          stuck and hot bits over two rate windows with automatic masks; the hot and
-                   stuck sticky bits after each window end; ``NOFIRE``, ``HOT_THRESHOLD`` and
-                   ``LINK_CTRL`` swapped at the middle crossing of the second window while channel
-                   3 carries no frame, so two bits count exactly one more than the threshold and
-                   are flagged hot only if the swap takes effect at its crossing
+``rates``          stuck and hot bits over two rate windows with automatic masks, and the hot and
+                   stuck sticky bits after each window end. ``NOFIRE``, ``HOT_THRESHOLD`` and
+                   ``LINK_CTRL`` are swapped at the middle crossing of the second window while
+                   channel 3 carries no frame, so two bits count exactly one more than the
+                   threshold and are flagged hot only if the swap takes effect at its crossing
 ``irq``            every request's STATUS pending bit and both luminosity tables, then one case per
                    fault kind: strobe in a wrong phase, late request, CRC error, slip, missing
                    frame, busy glitch, unknown and duplicate return, bad response command and
@@ -171,14 +172,14 @@ Test               Stimulus and what it measures
                    minimum-bias counter and the run-of-four and gap rules, and ``MB_RAW`` and
                    ``MB_ACCEPTED`` are compared with its counts
 ``shadow``         every shadow register other than the three of ``rates`` written and swapped ten
-                   crossings ahead under continuous triggers, busy traffic, responses and returns;
-                   ``AGE_LIMIT`` swapped so the keeper token's scan falls in ``s+2`` (old limit)
-                   and in ``s+3`` (new limit)
+                   crossings ahead under continuous triggers, busy traffic, responses and returns,
+                   and ``AGE_LIMIT`` swapped so that the scan of a token never returned falls in
+                   ``s+2`` (old limit) and in ``s+3`` (new limit)
 ``swaps``          five pairs of configuration swaps as close as software can request them, with
                    class, action and factor tables that differ per bank and payloads of every bank
-                   on the links; a snapshot and a swap on one trigger crossing; ``RAW[k]`` and
-                   ``ACCEPTED[k]`` of every class read from ``s+4`` of a snapshot taken under heavy
-                   triggering, with ``ACCEPTED`` also counted from the records
+                   on the links. Then a snapshot and a swap on one trigger crossing, and
+                   ``RAW[k]`` and ``ACCEPTED[k]`` of every class read from ``s+4`` of a snapshot
+                   taken under heavy triggering, with ``ACCEPTED`` also counted from the records
 =================  ===============================================================================
 
 Every test prints its figures with ``FIGURE`` lines: fixed latency (slots checked), records,
@@ -188,7 +189,93 @@ filter, STATUS bits and the shadow registers taken through a swap.
 Results
 -------
 
-RESULTS_TO_FILL
+We ran ``make test`` and ``make test-long`` once on the RTL of this repository. ``make test``
+passed its 56 unit tests and 45 top-level tests in 8 min 39 s on a shared 8-core machine, where
+other jobs kept the load between 15 and 19, so it is not a figure for quiet cores. The four
+Verilator builds take most of that time. ``make test-long`` passed in 7 min 14 s, of which the
+simulation took 299 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Target
+     - Figure
+     - Make target
+   * - command word 27 cycles after its aligned input, in every crossing
+     - 479,906 of 479,906 slots carry the aligned ID of crossing ``n-4`` and match the model,
+       ``cmd_valid_o`` low in the 3,840,832 other cycles
+     - ``make test``
+   * -
+     - 1,002,339 of 1,002,339 slots, 8,018,742 other cycles
+     - ``make test-long``
+   * - response issued within ``4(k+1)`` crossings
+     - 30,828 responses, the largest ``k`` 250 issued after 272 crossings (bound 1,004), smallest
+       margin 0 crossings (``k = 0``, delay 4), none after slot ``a+4+3k``
+     - ``make test``
+   * -
+     - 122,494 responses, largest ``k`` 10, smallest margin 0 crossings (``k = 0``)
+     - ``make test-long``
+   * - ``FREE_COUNT + ALLOCATED_COUNT = N_TOKENS``
+     - 61 quiet points, each also with ``FREE_COUNT`` equal to the model
+     - ``make test``
+   * -
+     - 21 quiet points over 1,002,343 crossings and 429,771 Initiates, 12,822 stale tokens
+       reclaimed
+     - ``make test-long``
+   * - every frame with a bad CRC discarded and counted
+     - 14,234 frames with every 1-, 2- and 3-bit error injected per build, 14,234 counted in
+       ``CRC_ERRORS``, no Initiate from a corrupted crossing (default and small)
+     - ``make test``
+   * - no trigger reaches a busy partition
+     - 149,991 Initiates checked against the filtered ``busy_i`` history, 7,699 of them while a
+       partition was held busy by the filter with its line low, 10,518 glitches counted
+     - ``make test``
+   * - sticky bits and ``irq_o``
+     - 18 cases per build covering all 13 fault bits other than hot and stuck, and the hot and
+       stuck bits at two window ends in ``rates``
+     - ``make test``
+   * - shadow registers effective from their swap crossing
+     - 17 of 20 register groups in ``shadow`` and the other 3 in ``rates``
+     - ``make test``
+   * - two swaps as close as software can request them
+     - 5 pairs per build with different class banks, the closest 25 crossings apart
+     - ``make test``
+   * - snapshot reads from ``s+4`` return the new snapshot
+     - 128 (default) and 32 (small) ``RAW``/``ACCEPTED`` pairs issued in ``s+4``. The first read
+       completed in ``s+12`` or ``s+13`` on the default build and in ``s+4`` or ``s+5`` on the
+       small one, waiting while the copy ran
+     - ``make test``
+
+The first ``make test-long`` run failed at crossing 401,364 with ``FREE_COUNT 4068 +
+ALLOCATED_COUNT 27``. ``FREE_COUNT`` matched the model, and every later quiet point of the same run
+(continued with ``+MAX_ERRORS``) conserved the tokens. This points to the test's stale-token
+poller, which could reclaim a token between the two count reads. The quiet point now holds the
+poller off, and the run in the table is with that change.
+
+Deliberately broken checks
+''''''''''''''''''''''''''
+
+To show that the new checks can fail, we applied the deliberate test bugs below
+to a copy of the testbench (never to the testbench in the repository), built the small variant
+and ran each affected test with ``+MAX_ERRORS=100000``. Every one was reported.
+
+=====================================================  ===============================================
+Deliberate test bug                                    Check that reported it
+=====================================================  ===============================================
+busy filter one cycle longer than ``BUSY_HOLD``        issued mask against the filtered busy history
+every glitch counted twice                             ``GLITCHES[p]`` against the busy history
+minimum-bias request one crossing early                minimum-bias slot prediction, ``MB_RAW``
+record minimum-bias flag compared inverted             record flag against the minimum-bias counter
+active luminosity table inverted                       ``STATUS`` bit 10
+pending bits expected clear while armed                ``STATUS`` pending bits
+``irq_o`` expected low while enabled                   ``irq_o`` against ``IRQ_ENABLE``
+CRC case expecting the slip bit                        ``IRQ_STATUS`` case
+records of crossing ``s`` counted in its snapshot      ``ACCEPTED[k]`` against the records
+old ``AGE_LIMIT`` case expecting a stale token         ``STALE`` in the ``AGE_LIMIT`` case
+hot bits of channel 3 expected as ``2'b10``            ``HOT[1]`` after the ``NOFIRE`` swap
+response bound ``a+3+3k``                              response bound
+=====================================================  ===============================================
 
 Known weaknesses
 ----------------
