@@ -133,6 +133,9 @@ def build_variant(variant, build_root, jobs):
         str(TB_DIR / "tt_tb.vlt"),
         str(TB_DIR / "tt_tb_pkg.sv"),
         str(TB_DIR / "tt_tb.sv"),
+        # simulation versions of the formal properties, bound into their units
+        str(ROOT / "formal" / "tt_token_sva.sv"),
+        str(ROOT / "formal" / "tt_cmd_resp_sva.sv"),
         str(TB_DIR / "tt_tb_errors.cpp"),
         str(model_c),
         "-CFLAGS", f"-I{MODEL_DIR}",

@@ -104,6 +104,9 @@ def build(unit, config, build_dir):
            "-j", "2", f"-I{ROOT / 'rtl'}", f"-I{tb_dir}"] + defines
     cmd += [str(p) for p in rtl_files(unit)]
     cmd += [str(tb_dir / f"{info['top']}.sv")]
+    if unit == "token":
+        # simulation version of the token proof's properties, bound into tt_token
+        cmd += [str(ROOT / "formal" / "tt_token_sva.sv")]
     try:
         with open(log, "w") as out:
             out.write(" ".join(cmd) + "\n")

@@ -119,9 +119,10 @@ verification plan in [doc/verification.rst](doc/verification.rst).
   result against the current tests is in the `make mutants` output. A survivor needs a new test.
 - The C model does not predict IRQ_STATUS, STATUS, XNUM and the live counts. The testbench checks
   the sticky bits and STATUS from the specification itself, so `irq_o` has no model comparison.
-- The concurrent SVA versions of the formal properties (`formal/*_sva.sv`) are not yet bound into
-  the Verilator simulation. The token proofs run at pools of 8 and 16 tokens, below the build
-  range, through `TT_N_TOKENS`.
+- The token proofs run at pools of 8 and 16 tokens, below the build range, through
+  `TT_N_TOKENS`, because the ownership invariant grows with the square of the pool. Their
+  concurrent SVA versions (`formal/*_sva.sv`) run in every top-level test and in the `tt_token`
+  unit tests at the build sizes.
 - The Murphi model checks the crossing-level order of events, not the cycle-level schedule of the
   token state RAM.
 - `make pnr` and the gate-level test of the netlist from X in Icarus have not been run. Before
