@@ -47,7 +47,7 @@ Faults and fixes
      - high
      - Masked bits travel as a vector beside the word. A class that reads a masked bit cannot
        fire, nor count as an input or an interaction.
-     - not yet run as a directed test; ``rates`` masks hot bits under random classes
+     - ``veto`` (a veto bit that goes hot with auto-mask, one masked by software, one stuck at zero: the class never fires once the bit is masked)
    * - R5
      - After a reset of the block alone, the local crossing ID restarts and every channel slips
        for ever. A positional FIFO also never re-absorbs a one-crossing slip.
@@ -60,7 +60,8 @@ Faults and fixes
        half new.
      - medium
      - Writes that request a swap, and table writes, wait while the previous swap's copy runs.
-     - not yet run
+     - ``swaps`` (five pairs of swaps as close as software can request them, with class banks
+       that differ)
    * - R7
      - Luminosity forwarding that matches only consecutive crossings and only the bin loses an
        update for the pattern b, c, b and adds the old table's sum into the new one across a

@@ -150,6 +150,8 @@ Test               Stimulus and what it measures
 ``history``        past and future windows 0 to 3 and 2,047, a stalled record stream
 ``lumi``           bin sequences, swaps on a bin, idle bins, swaps on a trigger crossing
 ``corner``         old frames after an ID load, lowered factors, responses into an empty FIFO
+``veto``           hot, software-masked and stuck-at-zero veto bits: the class fires exactly on its
+                   low-veto crossings before the mask and never from the mask crossing on
 ``rates``          stuck and hot bits over two rate windows with automatic masks, and the hot and
                    stuck sticky bits after each window end. ``NOFIRE``, ``HOT_THRESHOLD`` and
                    ``LINK_CTRL`` are swapped at the middle crossing of the second window while

@@ -40,6 +40,7 @@ TESTS = [
     ("history", ["default", "small"], [1], 400),
     ("lumi", ["default", "small"], [1], 400),
     ("corner", ["default", "small"], [1], 300),
+    ("veto", ["default", "small"], [1], 500),
     ("rates", ["default", "small"], [1], 600),
     ("irq", ["default", "small"], [1], 400),
     ("busy", ["default", "small"], [1], 400),

@@ -137,6 +137,7 @@ module tt_tb;
   `include "tt_tb_tests.svh"
   `include "tt_tb_tests_faults.svh"
   `include "tt_tb_tests_config.svh"
+  `include "tt_tb_tests_veto.svh"
 
   // ERRORS AND END OF TEST
   function automatic void fail(string message);

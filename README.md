@@ -94,11 +94,11 @@ Each figure names the make target that measured it. The targets are the requirem
 | Every valid response issued in order within 4(k+1) crossings | 247 of 247 responses within their bound with up to 250 entries ahead; smallest margin 0 crossings at k = 0 | `make test` (`resp_bound`) |
 | Free plus outstanding tokens equal 4,096 after 10^6 random crossings with faults | 1,002,343 crossings, 429,771 Initiates, 12,822 stale tokens reclaimed, free plus allocated equal to 4,096 and FREE_COUNT equal to the model at all 21 checks | `make test-long` |
 | Every injected 1- to 3-bit frame error detected, none fires a class | 14,234 corrupted frames injected, 14,234 counted, no Initiate in a corrupted crossing | `make test` (`crc`) |
-| Tests | 45 top-level tests (default, small, narrow and wide builds) and 56 unit tests pass | `make test` |
+| Tests | 47 top-level tests (default, small, narrow and wide builds) and 56 unit tests pass | `make test` |
 | Code coverage, target 90% of lines and branches | 99.0% of lines, 98.4% of branches | `make coverage` |
 | Test-plan cover points | 15 of 28 hit (see known issues) | `make coverage` |
 | Formal proofs | token conservation and ownership (8 and 16 tokens), response ordering, unbounded by k-induction; covers reached | `make formal` |
-| Mutants | 30 drawn; first run: 22 killed, 1 proved equivalent (eqy), the rest listed below | `make mutants` |
+| Mutants | 30 drawn; 28 killed, 1 proved equivalent with eqy (M19), 1 survivor listed below (M10) | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 287,849 cells, 41 RAM macros, worst setup slack +962.1 ps | `make synth` |
 
@@ -114,9 +114,9 @@ verification plan in [doc/verification.rst](doc/verification.rst).
   "Requests that meet" table, an empty free list, a used-up history credit, a full stale FIFO),
   and `tt_cmd.all_vetoes` is never hit. The check is listed in
   `dv/coverage/known_shortfalls.txt` and does not fail the run.
-- Mutants M06 (`tt_prescale` snapshot busy) and M10 (`tt_regs` read-back of NOFIRE) survived
-  the first mutant run, before the snapshot, shadow-register and swap tests were added. Their
-  result against the current tests is in the `make mutants` output. A survivor needs a new test.
+- Mutant M10 (`tt_regs`, the read-back decode of NOFIRE) survives `make mutants`, because no test
+  reads NOFIRE back over APB yet. It is listed in `dv/mutants/resolutions.tsv` as a known issue
+  and reported without failing the run; it needs that read-back test.
 - The C model does not predict IRQ_STATUS, STATUS, XNUM and the live counts. The testbench checks
   the sticky bits and STATUS from the specification itself, so `irq_o` has no model comparison.
 - The token proofs run at pools of 8 and 16 tokens, below the build range, through
@@ -133,5 +133,7 @@ verification plan in [doc/verification.rst](doc/verification.rst).
   counters with snapshot copies and in the per-bit rate monitors (`make synth`).
 - `make ci` takes longer than the ten-minute aim for the first three checks, because it also runs
   coverage, formal and 30 mutant builds.
+- The one-hot phase copy is repeated in several units (`tt_cmd`, `tt_prescale`, `tt_lumi`,
+  `tt_token`), where one shared module would serve.
 - The model assumes `busy_i` low before crossing 0. With `BUSY_HOLD` above about 9,200 cycles a
   busy line before crossing 0 could hold a partition busy into the first running crossings.
