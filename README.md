@@ -98,7 +98,7 @@ Each figure names the make target that measured it. The targets are the requirem
 | Code coverage, target 90% of lines and branches | 99.0% of lines, 98.4% of branches | `make coverage` |
 | Test-plan cover points | 15 of 28 hit (see known issues) | `make coverage` |
 | Formal proofs | token conservation and ownership (8 and 16 tokens), response ordering, unbounded by k-induction; covers reached | `make formal` |
-| Mutants | 30 drawn; 28 killed, 1 proved equivalent with eqy (M19), 1 survivor listed below (M10) | `make mutants` |
+| Mutants | 30 drawn; 26 killed, 1 proved equivalent with eqy (M19), 1 waived (M22), 2 survivors listed below (M10, M26) | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 287,849 cells, 41 RAM macros, worst setup slack +962.1 ps | `make synth` |
 
@@ -114,9 +114,12 @@ verification plan in [doc/verification.rst](doc/verification.rst).
   "Requests that meet" table, an empty free list, a used-up history credit, a full stale FIFO),
   and `tt_cmd.all_vetoes` is never hit. The check is listed in
   `dv/coverage/known_shortfalls.txt` and does not fail the run.
-- Mutant M10 (`tt_regs`, the read-back decode of NOFIRE) survives `make mutants`, because no test
-  reads NOFIRE back over APB yet. It is listed in `dv/mutants/resolutions.tsv` as a known issue
-  and reported without failing the run; it needs that read-back test.
+- Mutants M10 (`tt_regs`, the read-back decode of NOFIRE) and M26 (`tt_token`, the compare that
+  detects a wrapped stale window) survive `make mutants`. No test reads NOFIRE back over APB, and
+  no test runs the age scan while AGE_LIMIT is above the coarse crossing number. Both are listed
+  in `dv/mutants/resolutions.tsv` as known issues and reported without failing the run; each
+  needs its test. M22 (reverse rotation of the return arbiter) is waived there, because the
+  specification leaves the rotation free.
 - The C model does not predict IRQ_STATUS, STATUS, XNUM and the live counts. The testbench checks
   the sticky bits and STATUS from the specification itself, so `irq_o` has no model comparison.
 - The token proofs run at pools of 8 and 16 tokens, below the build range, through
