@@ -134,7 +134,7 @@ def run_one(row, build):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for part in ("rtl", "dv", "sw", "Makefile", "scripts"):
+    for part in ("rtl", "dv", "sw", "formal", "Makefile", "scripts"):
         src = os.path.join(ROOT, part)
         dst = os.path.join(work, part)
         if os.path.isdir(src):
