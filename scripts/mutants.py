@@ -130,6 +130,20 @@ def draw(args):
     print(f"{len(picks)} mutants drawn, table has {len(rows)} rows")
 
 
+def apply_mutant(lines, row):
+    """Replace the row's old line with its new text in place; False when the line is gone."""
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        # Edits above the line move it; the mutant follows its text while that text is unique.
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        number = matches[0]
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    return True
+
+
 def run_one(row, build):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -144,15 +158,8 @@ def run_one(row, build):
     target = os.path.join(work, row["file"])
     with open(target) as handle:
         lines = handle.readlines()
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        # Edits above the line move it; the mutant follows its text while that text is unique.
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return row, "gone", "line no longer matches the table"
-        number = matches[0]
-    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
+    if not apply_mutant(lines, row):
+        return row, "gone", "line no longer matches the table"
     with open(target, "w") as handle:
         handle.writelines(lines)
     # Patterns of the unit testbenches start with the unit's name, the others are top-level tests.
@@ -210,12 +217,9 @@ def prove(args):
     gate = os.path.join(work, os.path.basename(row["file"]))
     with open(gold) as handle:
         lines = handle.readlines()
-    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    if len(matches) != 1:
+    if not apply_mutant(lines, row):
         print(f"{row['id']}: line not found once")
         return 1
-    indent = lines[matches[0]][:len(lines[matches[0]]) - len(lines[matches[0]].lstrip())]
-    lines[matches[0]] = indent + row["new"] + "\n"
     with open(gate, "w") as handle:
         handle.writelines(lines)
     base = [os.path.join(ROOT, "rtl", "tt_pkg.sv"), os.path.join(ROOT, "rtl", "tt_ram_sp.sv")]
