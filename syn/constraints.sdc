@@ -1,5 +1,4 @@
 set clock_port clk_i
-set reset_port rst_ni
 set clock_uncertainty 50
 
 # The flow reads the ABC delay target from a line of exactly this form.
@@ -16,20 +15,13 @@ set output_load 4
 create_clock -name clk -period $clk_period [get_ports $clock_port]
 set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
-# DATA PORTS
-set data_inputs {}
-foreach port [all_inputs -no_clocks] {
-  if { [get_full_name $port] ne $reset_port } {
-    lappend data_inputs $port
-  }
-}
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
+# PORT BUDGETS ON EVERY INPUT
+# The reset input gets the same budgets as the data inputs, so its recovery and removal
+# checks are timed once the flow has buffered the reset net.
+set inputs [all_inputs -no_clocks]
+set_input_delay -max $input_max -clock clk $inputs
+set_input_delay -min $input_min -clock clk $inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
-set_driving_cell -lib_cell $driving_cell -pin Y $data_inputs
+set_driving_cell -lib_cell $driving_cell -pin Y $inputs
 set_load $output_load [all_outputs]
-
-# The reset net has no buffer tree before placement, so it gets no input delay and its
-# recovery and removal checks are left to the reset tree, which is timed at chip level.
-set_false_path -from [get_ports $reset_port]

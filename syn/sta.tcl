@@ -1,6 +1,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# The reset net has no buffer tree before placement, so its recovery and removal checks
+# are left to the layout run, which times them on the buffered net.
+set_false_path -from [get_ports rst_ni]
+
 set worst_path_count 10
 set report_fields {fanout cap slew}
 set report_files {}
