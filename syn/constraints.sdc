@@ -12,16 +12,29 @@ set output_min 50
 set driving_cell BUFx2_ASAP7_75t_R
 set output_load 4
 
+# Insertion delay of the clock tree, assumed for the registers on the far side of every port.
+set tree_latency 150
+
 create_clock -name clk -period $clk_period [get_ports $clock_port]
 set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
-# PORT BUDGETS ON EVERY INPUT
+# PORT CLOCK
+# The registers that drive and take the ports sit on the same clock tree as this side's, so the
+# budgets count from the clock as it reaches a register. The ports are timed against a virtual
+# copy of clk that arrives tree_latency after clk_i. Before clock-tree synthesis clk carries the
+# same latency as an estimate, which the propagated tree then replaces.
+set_clock_latency $tree_latency [get_clocks clk]
+create_clock -name clk_ports -period $clk_period
+set_clock_latency -source $tree_latency [get_clocks clk_ports]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk_ports]
+
+# BUDGETS ON EVERY PORT
 # The reset input gets the same budgets as the data inputs, so its recovery and removal
 # checks are timed once the flow has buffered the reset net.
 set inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock clk $inputs
-set_input_delay -min $input_min -clock clk $inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk_ports $inputs
+set_input_delay -min $input_min -clock clk_ports $inputs
+set_output_delay -max $output_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_min -clock clk_ports [all_outputs]
 set_driving_cell -lib_cell $driving_cell -pin Y $inputs
 set_load $output_load [all_outputs]
