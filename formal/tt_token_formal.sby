@@ -44,6 +44,8 @@ prep -top tt_token_formal
 --top tt_token_formal
 tt_pkg.sv
 tt_ram_sp.sv
+tt_phase_copy.sv
+tt_init_count.sv
 tt_token_free.sv
 tt_token_arb.sv
 tt_token_stale.sv
@@ -56,6 +58,8 @@ tt_formal.svh
 ../rtl/tt_pkg.sv
 ../rtl/tt_assert.svh
 ../rtl/tt_ram_sp.sv
+../rtl/tt_phase_copy.sv
+../rtl/tt_init_count.sv
 ../rtl/tt_token_free.sv
 ../rtl/tt_token_arb.sv
 ../rtl/tt_token_stale.sv

@@ -189,7 +189,7 @@ module tt_token_formal
   logic       [        N_TOKENS-1:0][TOKEN_BITS-1:0] free_mem;
   token_row_t [        N_TOKENS-1:0]                 state_mem;
 
-  assign init_done    = u_dut.init_done_q;
+  assign init_done    = u_dut.init_done;
   assign free_count   = u_dut.u_free.count_q;
   assign allocated    = u_dut.allocated_q;
   assign read_ptr     = u_dut.u_free.read_ptr_q;
@@ -276,8 +276,6 @@ module tt_token_formal
 
   `TT_PROVE(quiet_before_lock, locked_q || (idle && (marker_q == '0) && (decision_q == '0)))
 
-  `TT_PROVE(init_one_state, u_dut.init_active_q != init_done)
-
   `TT_PROVE(quiet_before_init,
             init_done || (idle && list_empty && !avail_q && !decision_q.initiate))
 
@@ -291,7 +289,7 @@ module tt_token_formal
     `TT_PROVE(free_row_legal, !init_done || !in_body[r] || token_legal(free_mem[r]))
 
     `TT_PROVE(init_rows_written,
-              !u_dut.init_active_q || (TOKEN_INDEX_BITS'(r) >= u_dut.init_addr_q) ||
+              init_done || (TOKEN_INDEX_BITS'(r) >= u_dut.init_addr) ||
               ((free_mem[r] == TOKEN_BITS'(r)) && (state_mem[r] == '0)))
   end
 

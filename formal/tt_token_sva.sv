@@ -127,7 +127,7 @@ bind tt_token tt_token_sva u_token_sva (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .init_last_i      (init_last),
-    .init_done_i      (init_done_q),
+    .init_done_i      (init_done),
     .issue_i          (issue),
     .head_i           (head),
     .free_push_i      (free_push),

@@ -1,6 +1,8 @@
 +incdir+${TT_ROOT}/rtl
 ${TT_ROOT}/rtl/tt_pkg.sv
 ${TT_ROOT}/rtl/tt_ram_sp.sv
+${TT_ROOT}/rtl/tt_phase_copy.sv
+${TT_ROOT}/rtl/tt_init_count.sv
 ${TT_ROOT}/rtl/tt_class.sv
 ${TT_ROOT}/rtl/tt_class_busy.sv
 ${TT_ROOT}/rtl/tt_class_lane.sv

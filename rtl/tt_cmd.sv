@@ -72,18 +72,16 @@ module tt_cmd
   localparam logic [11:0] OCCUPANCY_OFFSET = 12'h440;
 
   // LOCAL PHASE
-  // Each bit is the decode of the next phase, so at_phase_q[p] is high while phase_i is p.
-  logic [PHASES-1:0] at_phase_q;
+  logic [    PHASES-1:0] at_phase;
+  logic [PHASE_BITS-1:0] phase;  // checked only
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      at_phase_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < PHASES; p++) begin
-        at_phase_q[p] <= (phase_i == PHASE_BITS'((p + PHASES - 1) % PHASES));
-      end
-    end
-  end
+  tt_phase_copy u_phase (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .phase_i   (phase_i),
+      .at_phase_o(at_phase),
+      .phase_o   (phase)
+  );
 
   // C1 CROSSING
   logic c1_valid;
@@ -109,7 +107,7 @@ module tt_cmd
   tt_cmd_action u_action (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .at_phase_i      (at_phase_q),
+      .at_phase_i      (at_phase),
       .swap_raise_i    (marker_i.valid && marker_i.swap),
       .c1_swap_i       (c1_swap),
       .winner_i        (class_res_i.winner),
@@ -157,7 +155,7 @@ module tt_cmd
       candidate_class_q <= 1'b0;
       candidate_daq_q   <= '0;
       candidate_mask_q  <= '0;
-    end else if (at_phase_q[5]) begin
+    end else if (at_phase[5]) begin
       candidate_q       <= class_candidate || minbias_candidate;
       candidate_class_q <= class_candidate;
       candidate_daq_q   <= class_candidate ? class_action.daq : minbias_action.daq;
@@ -173,7 +171,7 @@ module tt_cmd
     if (!rst_ni) begin
       token_avail_q <= 1'b0;
       hist_full_q   <= 1'b1;
-    end else if (at_phase_q[7]) begin
+    end else if (at_phase[7]) begin
       token_avail_q <= token_avail_i;
       hist_full_q   <= hist_full_i;
     end
@@ -190,7 +188,7 @@ module tt_cmd
   tt_cmd_deadtime u_deadtime (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .at_phase_i    (at_phase_q),
+      .at_phase_i    (at_phase),
       .c1_valid_i    (c1_valid),
       .c1_run_i      (c1_run),
       .c1_swap_i     (c1_swap),
@@ -225,7 +223,7 @@ module tt_cmd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decision_q <= '0;
-    end else if (at_phase_q[8]) begin
+    end else if (at_phase[8]) begin
       decision_q.marker        <= class_res_i.marker;
       decision_q.initiate      <= initiate;
       decision_q.class_trigger <= initiate && candidate_class_q;
@@ -252,7 +250,7 @@ module tt_cmd
   tt_cmd_resp u_resp (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .at_phase_i          (at_phase_q),
+      .at_phase_i          (at_phase),
       .run_i               (marker_i.valid && marker_i.run),
       .slot_initiate_i     (decision_q.initiate),
       .s_axis_resp_tvalid_i(s_axis_resp_tvalid_i),
@@ -305,7 +303,7 @@ module tt_cmd
     if (!rst_ni) begin
       cmd_word_q  <= '0;
       cmd_valid_q <= 1'b0;
-    end else if (at_phase_q[8]) begin
+    end else if (at_phase[8]) begin
       cmd_word_q  <= slot_word;
       cmd_valid_q <= slot_counted;
     end else begin
@@ -327,9 +325,9 @@ module tt_cmd
   logic                                        port_snapshot;
   logic                                        decision_snapshot;
 
-  assign decide            = at_phase_q[8] && c1_valid;
-  assign port_snapshot     = at_phase_q[0] && decision_q.marker.valid && decision_q.marker.snap;
-  assign decision_snapshot = at_phase_q[2] && c1_valid && class_res_i.marker.snap;
+  assign decide            = at_phase[8] && c1_valid;
+  assign port_snapshot     = at_phase[0] && decision_q.marker.valid && decision_q.marker.snap;
+  assign decision_snapshot = at_phase[2] && c1_valid && class_res_i.marker.snap;
 
   always_comb begin
     count_event                      = '0;
@@ -346,7 +344,7 @@ module tt_cmd
     count_event[CNT_VETO_BUCKET1]    = decide && veto_bucket[1];
     count_event[CNT_VETO_RUN]        = decide && veto_run;
     count_event[CNT_VETO_RESPONSE]   = decide && veto_response;
-    count_event[CNT_BUSY_SUPPRESSED] = at_phase_q[5] && suppressed;
+    count_event[CNT_BUSY_SUPPRESSED] = at_phase[5] && suppressed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -497,7 +495,7 @@ module tt_cmd
       sent_valid_q    <= 1'b0;
       sent_initiate_q <= 1'b0;
       sent_slot_q     <= '0;
-    end else if (at_phase_q[8]) begin
+    end else if (at_phase[8]) begin
       sent_valid_q    <= decision_q.marker.valid;
       sent_initiate_q <= decision_q.initiate;
       sent_slot_q     <= decision_q.marker.xnum + 32'd4;
@@ -506,19 +504,26 @@ module tt_cmd
 
   assign sent_initiate = cmd_valid_o && (cmd_word_q.cmd == CMD_INITIATE);
   assign sent_response = cmd_valid_o && cmd_word_q.cmd[1];
+
+  // A valid response and a marked return of one token in one crossing
+  logic response_meets_return;
+
+  assign response_meets_return = marker_push_i.valid && resp_check_o.valid && resp_check_ok_i &&
+      (marker_push_i.token == resp_check_o.token);
 `endif
 
   `TT_ASSERT(phase_copy_in_step,
-             marker_i.valid |-> (at_phase_q == ({{(PHASES - 1) {1'b0}}, 1'b1} << phase_i)))
-  `TT_ASSERT(cmd_only_phase0, cmd_valid_o |-> at_phase_q[0])
+             marker_i.valid |-> (at_phase == ({{(PHASES - 1) {1'b0}}, 1'b1} << phase_i)))
+  `TT_ASSERT(phase_binary_in_step, marker_i.valid |-> (phase == phase_i))
+  `TT_ASSERT(cmd_only_phase0, cmd_valid_o |-> at_phase[0])
   `TT_ASSERT(one_command_per_crossing, cmd_valid_o |=> !cmd_valid_o)
   `TT_ASSERT(command_every_crossing,
-             (at_phase_q[0] && marker_i.valid && (marker_i.xnum >= 4)) |-> cmd_valid_o)
+             (at_phase[0] && marker_i.valid && (marker_i.xnum >= 4)) |-> cmd_valid_o)
   `TT_ASSERT(slot_latency, (cmd_valid_o && sent_valid_q) |-> (marker_i.xnum == sent_slot_q))
   `TT_ASSERT(response_from_fifo, sent_response |-> (slot_resp_valid && !sent_initiate_q))
   `TT_ASSERT(initiate_has_token, sent_initiate |-> (cmd_word_q.token != '0))
   `TT_ASSERT(initiate_has_mask, sent_initiate |-> (cmd_word_q.mask != '0))
-  `TT_ASSERT(class_res_held, (at_phase_q[8] && c1_valid) |-> $stable(class_res_i.marker.xnum))
+  `TT_ASSERT(class_res_held, (at_phase[8] && c1_valid) |-> $stable(class_res_i.marker.xnum))
   `TT_ASSERT(bus_ready_single, bus_rsp_o.ready |=> !bus_rsp_o.ready)
   `TT_ASSERT(running_after_init, marker_i.run |-> init_done)
   `TT_ASSERT_KNOWN(cmd_valid_known, cmd_valid_o)
@@ -526,5 +531,11 @@ module tt_cmd
   `TT_ASSERT_KNOWN(decision_known, decision_o)
   `TT_COVER(response_slot, cmd_valid_o && (cmd_word_q.cmd == CMD_ABORT))
   `TT_COVER(all_vetoes, decide && veto_token && veto_history && veto_deadtime)
+  `TT_COVER(response_and_return, response_meets_return)
+  `TT_COVER(swap_on_trigger, decide && initiate && class_res_i.marker.swap)
+  `TT_COVER(snapshot_on_trigger, decide && initiate && class_res_i.marker.snap)
+  `TT_COVER(lumi_swap_on_trigger, decide && initiate && class_res_i.marker.lumi_swap)
+  `TT_COVER(free_list_empty, decide && veto_token)
+  `TT_COVER(history_credit_used, decide && veto_history)
 
 endmodule

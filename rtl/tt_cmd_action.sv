@@ -50,22 +50,19 @@ module tt_cmd_action
 
   // INITIALISATION
   // Both banks are cleared to Ignore with a zero mask.
-  logic                 init_done_q;
-  logic [ADDR_BITS-1:0] init_addr_q;
+  logic                 init_done;
+  logic [ADDR_BITS-1:0] init_addr;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end else if (!init_done_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (32'(init_addr_q) == DEPTH - 1) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
+  tt_init_count #(
+      .DEPTH(DEPTH)
+  ) u_init (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .addr_o(init_addr),
+      .done_o(init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // BANK SELECT
   // The bank flips in phase 2 of the flagged crossing's C1, and that crossing already reads
@@ -93,22 +90,22 @@ module tt_cmd_action
   sw_state_e                   sw_state_q;
 
   // A copy read needs the next cycle free for its write, so it avoids phases 1 to 3.
-  assign class_read = init_done_q && at_phase_i[2];
-  assign minbias_read = init_done_q && at_phase_i[3];
-  assign copy_write = init_done_q && (copy_state_q == COPY_WRITE);
-  assign sw_access = init_done_q && (sw_state_q == SW_IDLE) && sw_req_i &&
+  assign class_read = init_done && at_phase_i[2];
+  assign minbias_read = init_done && at_phase_i[3];
+  assign copy_write = init_done && (copy_state_q == COPY_WRITE);
+  assign sw_access = init_done && (sw_state_q == SW_IDLE) && sw_req_i &&
                      !(|at_phase_i[3:2]) && !copy_write;
-  assign copy_read = init_done_q && (copy_state_q == COPY_READ) && !sw_req_i && !(|at_phase_i[3:1]);
+  assign copy_read = init_done && (copy_state_q == COPY_READ) && !sw_req_i && !(|at_phase_i[3:1]);
 
   always_comb begin
     ram_ce    = 1'b0;
     ram_we    = 1'b0;
     ram_addr  = '0;
     ram_wdata = '0;
-    if (!init_done_q) begin
+    if (!init_done) begin
       ram_ce   = 1'b1;
       ram_we   = 1'b1;
-      ram_addr = init_addr_q;
+      ram_addr = init_addr;
     end else if (class_read) begin
       ram_ce   = 1'b1;
       ram_addr = row_addr(c1_bank, ROW_BITS'(winner_i));

@@ -300,6 +300,37 @@ module tt_cmd_resp
   logic resp_stalled;
 
   assign resp_stalled = s_axis_resp_tvalid_i && !s_axis_resp_tready_o;
+
+  // Aborts waiting in the FIFO, per token
+  logic [        N_TOKENS-1:0][COUNT_BITS-1:0] aborts_queued_q;
+  logic                                        abort_append;
+  logic                                        abort_issue;
+  logic                                        marker_append;
+  logic [TOKEN_INDEX_BITS-1:0]                 marker_index;
+
+  assign abort_append  = at_phase_i[4] && append_q && (check_q.cmd == CMD_ABORT);
+  assign abort_issue   = issue && (head_q.cmd == CMD_ABORT);
+  assign marker_append = fifo_write && !legal_response(fifo_wdata.cmd);
+  assign marker_index  = fifo_wdata.token[TOKEN_INDEX_BITS-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < N_TOKENS; t++) begin
+        aborts_queued_q[t] <= '0;
+      end
+    end else begin
+      if (abort_append) begin
+        aborts_queued_q[check_q.token[TOKEN_INDEX_BITS-1:0]] <=
+            aborts_queued_q[check_q.token[TOKEN_INDEX_BITS-1:0]] + 1'b1;
+      end
+      if (abort_issue) begin
+        aborts_queued_q[head_q.token[TOKEN_INDEX_BITS-1:0]] <=
+            aborts_queued_q[head_q.token[TOKEN_INDEX_BITS-1:0]] - 1'b1;
+      end
+    end
+  end
+
+  `TT_COVER(marker_behind_abort, marker_append && (aborts_queued_q[marker_index] != '0))
 `endif
 
   `TT_ASSERT(fifo_no_overflow, count_q <= COUNT_BITS'(RESP_DEPTH))

@@ -34,18 +34,21 @@ module tt_lumi
   } bus_state_e;
 
   // LOCAL PHASE
-  // Each bit is the decode of the next phase, so at_phase_q[p] is high while phase_i is p.
-  logic [PHASES-1:0] at_phase_q;
+  logic [PHASES-1:0] at_phase;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      at_phase_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < PHASES; p++) begin
-        at_phase_q[p] <= (phase_i == PHASE_BITS'((p + PHASES - 1) % PHASES));
-      end
-    end
-  end
+  // Waiver: only the one-hot copy is used here.
+  // verilator lint_off PINCONNECTEMPTY
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wempty-output-connection"
+  tt_phase_copy u_phase (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .phase_i   (phase_i),
+      .at_phase_o(at_phase),
+      .phase_o   ()
+  );
+`pragma diagnostic pop
+  // verilator lint_on PINCONNECTEMPTY
 
   // BIN TABLES
   logic                        bin_read_req;
@@ -56,7 +59,7 @@ module tt_lumi
   tt_lumi_acc u_acc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .at_phase_i    (at_phase_q),
+      .at_phase_i    (at_phase),
       .cfg_i         (cfg_i),
       .class_res_i   (class_res_i),
       .lumi_i        (lumi_i),
@@ -76,7 +79,7 @@ module tt_lumi
   tt_lumi_inputs u_inputs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .at_phase_i  (at_phase_q),
+      .at_phase_i  (at_phase),
       .class_res_i (class_res_i),
       .read_class_i(count_class),
       .read_count_o(count_value)

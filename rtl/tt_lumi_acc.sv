@@ -34,22 +34,19 @@ module tt_lumi_acc
 
   // INITIALISATION
   // Both tables are cleared side by side, one bin per cycle.
-  logic                     init_done_q;
-  logic [LUMI_BIN_BITS-1:0] init_bin_q;
+  logic                     init_done;
+  logic [LUMI_BIN_BITS-1:0] init_bin;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_bin_q  <= '0;
-    end else if (!init_done_q) begin
-      init_bin_q <= init_bin_q + 1'b1;
-      if (&init_bin_q) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
+  tt_init_count #(
+      .DEPTH(LUMI_BINS)
+  ) u_init (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .addr_o(init_bin),
+      .done_o(init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // LUMINOSITY SAMPLES
   // The sample of crossing m is taken in crossing m+1 and used in crossing m+2, after the next
@@ -274,7 +271,7 @@ module tt_lumi_acc
     end else begin
       if (lumi_swap) begin
         scrub_pending_q <= 1'b1;
-      end else if (scrub_pending_q && init_done_q && drained) begin
+      end else if (scrub_pending_q && init_done && drained) begin
         scrub_pending_q <= 1'b0;
         scrub_active_q  <= 1'b1;
         scrub_bin_q     <= '0;
@@ -306,7 +303,7 @@ module tt_lumi_acc
   logic                        read_ack_q;
   logic [EVENT_COUNT_BITS-1:0] read_sum_q;
 
-  assign read_issue = read_req_i && init_done_q && drained && !scrub_pending_q &&
+  assign read_issue = read_req_i && init_done && drained && !scrub_pending_q &&
                       !scrub_check_q && !read_wait_q && !read_ack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,10 +346,10 @@ module tt_lumi_acc
       pipe_access[t]       = 1'b0;
       background_access[t] = 1'b0;
 
-      if (!init_done_q) begin
+      if (!init_done) begin
         ram_ce[t]   = 1'b1;
         ram_we[t]   = 1'b1;
-        ram_addr[t] = init_bin_q;
+        ram_addr[t] = init_bin;
       end
 
       if (frozen == 1'(t)) begin
@@ -424,11 +421,15 @@ module tt_lumi_acc
   `TT_ASSERT(read_stage_in_active_table, r_valid_q |-> (r_table_q == active_q))
   `TT_ASSERT(stages_in_order,
              (r_valid_q && a_valid_q && (r_table_q != a_table_q)) |-> (a_table_q == frozen))
-  `TT_ASSERT(pipe_not_in_init, (|pipe_access) |-> init_done_q)
+  `TT_ASSERT(pipe_not_in_init, (|pipe_access) |-> init_done)
   `TT_ASSERT(ram_one_user, (pipe_access & background_access) == '0)
-  `TT_ASSERT(background_on_frozen_only, (|background_access) |-> (drained && init_done_q))
+  `TT_ASSERT(background_on_frozen_only, (|background_access) |-> (drained && init_done))
   `TT_ASSERT(swap_after_scrub, lumi_swap |-> !busy_o)
   `TT_ASSERT(read_one_cycle_ack, read_ack_q |=> !read_ack_q)
   `TT_ASSERT_KNOWN(busy_known, busy_o)
+
+  // COVER POINTS
+  // Consecutive crossings on one bin of one table, so the add stage forwards its sum.
+  `TT_COVER(same_bin_in_row, advance && r_valid_q && r_hit_add_q)
 
 endmodule

@@ -47,36 +47,36 @@ module tt_prescale
   } bus_state_e;
 
   // LOCAL PHASE
-  // Each bit is the decode of the next phase, so at_phase_q[p] is high while phase_i is p.
-  logic [PHASES-1:0] at_phase_q;
+  logic [PHASES-1:0] at_phase;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      at_phase_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < PHASES; p++) begin
-        at_phase_q[p] <= (phase_i == PHASE_BITS'((p + PHASES - 1) % PHASES));
-      end
-    end
-  end
+  // Waiver: only the one-hot copy is used here.
+  // verilator lint_off PINCONNECTEMPTY
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wempty-output-connection"
+  tt_phase_copy u_phase (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .phase_i   (phase_i),
+      .at_phase_o(at_phase),
+      .phase_o   ()
+  );
+`pragma diagnostic pop
+  // verilator lint_on PINCONNECTEMPTY
 
   // INITIALISATION
-  logic                init_done_q;
-  logic [ROW_BITS-1:0] init_row_q;
+  logic                init_done;
+  logic [ROW_BITS-1:0] init_row;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_row_q  <= '0;
-    end else if (!init_done_q) begin
-      init_row_q <= init_row_q + 1'b1;
-      if (32'(init_row_q) == N_CLASSES - 1) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
+  tt_init_count #(
+      .DEPTH(N_CLASSES)
+  ) u_init (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .addr_o(init_row),
+      .done_o(init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // FACTORS
   logic [N_CLASSES-1:0][PRESCALE_BITS-1:0] factor_shadow_q;
@@ -85,7 +85,7 @@ module tt_prescale
   logic [ ROW_BITS-1:0]                    factor_write_row;
   logic                                    crossing_start;
 
-  assign crossing_start = at_phase_q[2] && class_res_i.marker.valid;
+  assign crossing_start = at_phase[2] && class_res_i.marker.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,11 +159,11 @@ module tt_prescale
       factor_zero_q  <= 1'b0;
       factor_limit_q <= '0;
     end else begin
-      if (at_phase_q[2]) begin
+      if (at_phase[2]) begin
         c1_valid_q <= c1_read;
         winner_q   <= class_res_i.winner[ROW_BITS-1:0];
       end
-      if (at_phase_q[3] && c1_valid_q) begin
+      if (at_phase[3] && c1_valid_q) begin
         row_q          <= main_rdata;
         factor_zero_q  <= (winner_factor == '0);
         factor_limit_q <= winner_factor - 1'b1;
@@ -188,12 +188,12 @@ module tt_prescale
       raw_next_q      <= '0;
       accepted_next_q <= '0;
     end else begin
-      if (at_phase_q[4]) begin
+      if (at_phase[4]) begin
         pass_q          <= pass_d;
         count_next_q    <= pass_d ? '0 : row_q.count + 1'b1;
         raw_next_q      <= row_q.raw + 1'b1;
         accepted_next_q <= row_q.accepted + 1'b1;
-      end else if (at_phase_q[8]) begin
+      end else if (at_phase[8]) begin
         pass_q <= 1'b0;
       end
     end
@@ -211,14 +211,14 @@ module tt_prescale
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       writeback_q <= '0;
-    end else if (at_phase_q[0] && c1_valid_q) begin
+    end else if (at_phase[0] && c1_valid_q) begin
       writeback_q.count    <= count_next_q;
       writeback_q.raw      <= raw_next_q;
       writeback_q.accepted <= class_issued ? accepted_next_q : row_q.accepted;
     end
   end
 
-  assign writeback = at_phase_q[1] && c1_valid_q;
+  assign writeback = at_phase[1] && c1_valid_q;
 
   // MINIMUM BIAS
   logic [EVENT_COUNT_BITS-1:0] mb_raw_q;
@@ -239,7 +239,7 @@ module tt_prescale
       if (crossing_start && class_res_i.marker.run && class_res_i.minbias) begin
         mb_raw_q <= mb_raw_q + 1'b1;
       end
-      if (at_phase_q[0] && decision_i.marker.run && decision_i.initiate &&
+      if (at_phase[0] && decision_i.marker.run && decision_i.initiate &&
           !decision_i.class_trigger) begin
         mb_accepted_q <= mb_accepted_q + 1'b1;
       end
@@ -271,7 +271,7 @@ module tt_prescale
   end
 
   // Copies read the counter RAM in phases 3 to 8 only, clear of the C1 read and the write-back.
-  assign copy_issue = (|pending_q) && (|at_phase_q[8:3]);
+  assign copy_issue = (|pending_q) && (|at_phase[8:3]);
   assign copy_first = writeback && pending_q[winner_q];
 
   always_comb begin
@@ -310,10 +310,10 @@ module tt_prescale
     main_we    = 1'b0;
     main_addr  = '0;
     main_wdata = writeback_q;
-    if (!init_done_q) begin
+    if (!init_done) begin
       main_ce    = 1'b1;
       main_we    = 1'b1;
-      main_addr  = init_row_q;
+      main_addr  = init_row;
       main_wdata = '0;
     end else if (writeback) begin
       main_ce   = 1'b1;
@@ -340,10 +340,10 @@ module tt_prescale
     snap_we    = 1'b0;
     snap_addr  = '0;
     snap_wdata = '0;
-    if (!init_done_q) begin
+    if (!init_done) begin
       snap_ce   = 1'b1;
       snap_we   = 1'b1;
-      snap_addr = init_row_q;
+      snap_addr = init_row;
     end else if (copy_first) begin
       snap_ce    = 1'b1;
       snap_we    = 1'b1;
@@ -385,7 +385,7 @@ module tt_prescale
   assign factor_class = offset[CLASS_BITS+1:2];
   assign snap_value = bus_accepted_q ? snap_rdata.accepted : snap_rdata.raw;
 
-  assign factor_write = (bus_state_q == BUS_IDLE) && bus_req_i.valid && init_done_q &&
+  assign factor_write = (bus_state_q == BUS_IDLE) && bus_req_i.valid && init_done &&
                         bus_req_i.write && hit_factor && (32'(factor_class) < N_CLASSES);
   assign factor_write_row = factor_class[ROW_BITS-1:0];
 
@@ -400,7 +400,7 @@ module tt_prescale
       bus_rsp_q.ready <= 1'b0;
       case (bus_state_q)
         BUS_IDLE: begin
-          if (bus_req_i.valid && init_done_q) begin
+          if (bus_req_i.valid && init_done) begin
             bus_rsp_q   <= '{ready: 1'b1, err: 1'b0, rdata: '0};
             bus_state_q <= BUS_DONE;
             if (bus_req_i.write) begin
@@ -469,19 +469,19 @@ module tt_prescale
   assign issued_row_is_winner = (decision_i.trigger_word[ROW_BITS-1:0] == winner_q);
 
   `TT_ASSERT(decision_of_c1_crossing,
-             (at_phase_q[0] && c1_valid_q && decision_i.marker.valid) |-> decision_in_order)
+             (at_phase[0] && c1_valid_q && decision_i.marker.valid) |-> decision_in_order)
 
   `TT_ASSERT(issued_class_won,
-             (at_phase_q[0] && class_issued) |-> (c1_valid_q && issued_row_is_winner))
+             (at_phase[0] && class_issued) |-> (c1_valid_q && issued_row_is_winner))
 `endif
 
-  `TT_ASSERT(pass_in_window, pass_o |-> (|at_phase_q[8:5]))
-  `TT_ASSERT(counter_ram_one_user, $onehot0({!init_done_q, writeback, c1_read, copy_issue}))
-  `TT_ASSERT(snap_ram_one_user, $onehot0({!init_done_q, copy_first, copy_valid_q, bus_read_snap}))
+  `TT_ASSERT(pass_in_window, pass_o |-> (|at_phase[8:5]))
+  `TT_ASSERT(counter_ram_one_user, $onehot0({!init_done, writeback, c1_read, copy_issue}))
+  `TT_ASSERT(snap_ram_one_user, $onehot0({!init_done, copy_first, copy_valid_q, bus_read_snap}))
   `TT_ASSERT(snapshot_not_overlapping, snapshot |-> !snap_busy_o)
-  `TT_ASSERT(running_after_init, class_res_i.marker.run |-> init_done_q)
+  `TT_ASSERT(running_after_init, class_res_i.marker.run |-> init_done)
   `TT_ASSERT(count_below_factor,
-             (at_phase_q[5] && c1_valid_q && !factor_zero_q) |-> (count_next_q <= factor_limit_q))
+             (at_phase[5] && c1_valid_q && !factor_zero_q) |-> (count_next_q <= factor_limit_q))
   `TT_ASSERT(pending_only_falls, !snapshot |=> ((pending_q & ~$past(pending_q)) == '0))
   `TT_ASSERT(bus_ready_single, bus_rsp_o.ready |=> !bus_rsp_o.ready)
   `TT_ASSERT_KNOWN(pass_known, pass_o)

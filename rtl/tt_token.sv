@@ -61,42 +61,35 @@ module tt_token
   endfunction
 
   // PHASE COPY
-  // One-hot copy of the timebase phase, stepped in parallel with phase_i.
-  logic [PHASES-1:0] phase_q;
+  logic [    PHASES-1:0] at_phase;
+  logic [PHASE_BITS-1:0] phase;  // checked only
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < PHASES; p++) begin
-        phase_q[p] <= (phase_i == PHASE_BITS'((p + PHASES - 1) % PHASES));
-      end
-    end
-  end
+  tt_phase_copy u_phase (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .phase_i   (phase_i),
+      .at_phase_o(at_phase),
+      .phase_o   (phase)
+  );
 
   // INITIALISATION
-  logic                        init_active_q;
-  logic                        init_done_q;
-  logic [TOKEN_INDEX_BITS-1:0] init_addr_q;
+  logic                        init_done;
+  logic                        init_active;
+  logic [TOKEN_INDEX_BITS-1:0] init_addr;
   logic                        init_last;
 
-  assign init_last = init_active_q && (init_addr_q == LAST_ROW);
+  tt_init_count #(
+      .DEPTH(N_TOKENS)
+  ) u_init (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .addr_o(init_addr),
+      .done_o(init_done)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_active_q <= 1'b1;
-      init_done_q   <= 1'b0;
-      init_addr_q   <= '0;
-    end else if (init_active_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (init_last) begin
-        init_active_q <= 1'b0;
-        init_done_q   <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done_o = init_done_q;
+  assign init_active = !init_done;
+  assign init_last   = init_active && (init_addr == LAST_ROW);
+  assign init_done_o = init_done;
 
   // FLAGS DELAYED TO C2
   logic [FLAG_DELAY-1:0] snap_delay_q;
@@ -104,14 +97,14 @@ module tt_token
   logic [  AGE_BITS-1:0] age_limit_q;
   logic                  snapshot;
 
-  assign snapshot = phase_q[0] && snap_delay_q[FLAG_DELAY-1];
+  assign snapshot = at_phase[0] && snap_delay_q[FLAG_DELAY-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_delay_q <= '0;
       swap_delay_q <= '0;
       age_limit_q  <= '0;
-    end else if (phase_q[0]) begin
+    end else if (at_phase[0]) begin
       snap_delay_q <= {snap_delay_q[FLAG_DELAY-2:0], marker_i.valid && marker_i.snap};
       swap_delay_q <= {swap_delay_q[FLAG_DELAY-2:0], marker_i.valid && marker_i.swap};
       if (swap_delay_q[FLAG_DELAY-1]) begin
@@ -132,8 +125,8 @@ module tt_token
   tt_token_free u_free (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .fill_i      (init_active_q),
-      .fill_addr_i (init_addr_q),
+      .fill_i      (init_active),
+      .fill_addr_i (init_addr),
       .pop_i       (issue),
       .push_i      (free_push),
       .push_token_i(free_token),
@@ -165,14 +158,14 @@ module tt_token
     tt_return_t'(s_axis_ret_l2_tdata_i),
     tt_return_t'(s_axis_ret_l1_tdata_i)
   };
-  assign ret_open = init_done_q && marker_i.run && resp_fifo_room_i;
+  assign ret_open = init_done && marker_i.run && resp_fifo_room_i;
 
   tt_token_arb u_arb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .open_i           (ret_open),
-      .last_phase_i     (phase_q[PHASES-1]),
-      .reclaim_window_i (!phase_q[PHASES-1]),
+      .last_phase_i     (at_phase[PHASES-1]),
+      .reclaim_window_i (!at_phase[PHASES-1]),
       .request_i        (ret_request),
       .data_i           (ret_data),
       .ready_o          (ret_ready),
@@ -209,7 +202,7 @@ module tt_token
   logic       [TOKEN_BITS-1:0] issue_token_q;
   token_row_t                  issue_row;
 
-  assign issue = phase_q[0] && decision_i.initiate;
+  assign issue = at_phase[0] && decision_i.initiate;
 
   always_comb begin
     issue_row             = '0;
@@ -222,7 +215,7 @@ module tt_token
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_token_q <= '0;
-    end else if (phase_q[0]) begin
+    end else if (at_phase[0]) begin
       issue_token_q <= issue ? head : '0;
     end
   end
@@ -234,7 +227,7 @@ module tt_token
   logic check_pending_q;
   logic check_ok_q;
 
-  assign check_read = phase_q[1] && resp_check_i.valid && token_in_range(resp_check_i.token);
+  assign check_read = at_phase[1] && resp_check_i.valid && token_in_range(resp_check_i.token);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,7 +235,7 @@ module tt_token
       check_ok_q      <= 1'b0;
     end else begin
       check_pending_q <= check_read;
-      if (phase_q[2]) begin
+      if (at_phase[2]) begin
         check_ok_q <= check_pending_q && row.outstanding && !row.returned &&
             (row.xid == resp_check_i.xid);
       end
@@ -268,8 +261,8 @@ module tt_token
   logic                         marker_pushed_q;
   token_row_t                   return_row;
 
-  assign second = phase_q[5];
-  assign return_phase = phase_q[3] || phase_q[5];
+  assign second = at_phase[5];
+  assign return_phase = at_phase[3] || at_phase[5];
   assign current_valid = return_phase && accepted_valid[second];
   assign current_source = accepted_source[second];
   assign current_token = accepted_data[second].token;
@@ -294,7 +287,7 @@ module tt_token
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       marker_pushed_q <= 1'b0;
-    end else if (phase_q[3]) begin
+    end else if (at_phase[3]) begin
       marker_pushed_q <= return_mark;
     end
   end
@@ -305,7 +298,7 @@ module tt_token
   // STEP 4, RELEASE
   logic release_write;
 
-  assign release_write = release_i.valid && phase_q[6];
+  assign release_write = release_i.valid && at_phase[6];
 
   assign free_push = return_free || release_write;
   assign free_token = return_free ? current_token : release_i.token;
@@ -324,6 +317,7 @@ module tt_token
   logic                              below_now;
   logic                              young;
   logic                              stale_full;
+  logic                              stale_due;
   logic                              mark_stale;
   token_row_t                        stale_row;
 
@@ -334,7 +328,7 @@ module tt_token
     scan_token[TOKEN_INDEX_BITS-1:0] = scan_row;
   end
   assign now = marker_i.xnum[AGE_SHIFT+:AGE_BITS];
-  assign scan_read = phase_q[7] && marker_i.run && init_done_q && (scan_row != '0) &&
+  assign scan_read = at_phase[7] && marker_i.run && init_done && (scan_row != '0) &&
       (age_limit_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -353,8 +347,9 @@ module tt_token
   assign above_low = (row.issue_time >= window_low_q);
   assign below_now = (row.issue_time <= now);
   assign young = window_wrap_q ? (above_low || below_now) : (above_low && below_now);
-  assign mark_stale = scan_pending_q && phase_q[8] && row.outstanding && !row.returned &&
-      !row.stale && !young && !stale_full;
+  assign stale_due = scan_pending_q && at_phase[8] && row.outstanding && !row.returned &&
+      !row.stale && !young;
+  assign mark_stale = stale_due && !stale_full;
 
   always_comb begin
     stale_row       = row;
@@ -367,35 +362,35 @@ module tt_token
     state_we    = 1'b0;
     state_addr  = '0;
     state_wdata = '0;
-    if (init_active_q) begin
+    if (init_active) begin
       state_ce   = 1'b1;
       state_we   = 1'b1;
-      state_addr = init_addr_q;
-    end else if (phase_q[0]) begin
+      state_addr = init_addr;
+    end else if (at_phase[0]) begin
       state_ce    = issue;
       state_we    = 1'b1;
       state_addr  = head[TOKEN_INDEX_BITS-1:0];
       state_wdata = issue_row;
-    end else if (phase_q[1]) begin
+    end else if (at_phase[1]) begin
       state_ce   = check_read;
       state_addr = resp_check_i.token[TOKEN_INDEX_BITS-1:0];
-    end else if (phase_q[2] || phase_q[4]) begin
-      state_ce   = accepted_valid[phase_q[4]] && token_in_range(accepted_data[phase_q[4]].token);
-      state_addr = accepted_data[phase_q[4]].token[TOKEN_INDEX_BITS-1:0];
-    end else if (phase_q[3] || phase_q[5]) begin
+    end else if (at_phase[2] || at_phase[4]) begin
+      state_ce   = accepted_valid[at_phase[4]] && token_in_range(accepted_data[at_phase[4]].token);
+      state_addr = accepted_data[at_phase[4]].token[TOKEN_INDEX_BITS-1:0];
+    end else if (at_phase[3] || at_phase[5]) begin
       state_ce    = current_ok;
       state_we    = 1'b1;
       state_addr  = current_token[TOKEN_INDEX_BITS-1:0];
       state_wdata = return_row;
-    end else if (phase_q[6]) begin
+    end else if (at_phase[6]) begin
       state_ce    = release_write;
       state_we    = 1'b1;
       state_addr  = release_i.token[TOKEN_INDEX_BITS-1:0];
       state_wdata = FREE_ROW;
-    end else if (phase_q[7]) begin
+    end else if (at_phase[7]) begin
       state_ce   = scan_read;
       state_addr = scan_row;
-    end else if (phase_q[8]) begin
+    end else if (at_phase[8]) begin
       state_ce    = mark_stale;
       state_we    = 1'b1;
       state_addr  = scan_row;
@@ -473,12 +468,12 @@ module tt_token
     source_hot                  = '0;
     source_hot[result_source_q] = 1'b1;
   end
-  assign read_window = !marker_i.valid || (|phase_q[6:1]);
+  assign read_window = !marker_i.valid || (|at_phase[6:1]);
 
   tt_token_regs u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .ready_i          (init_done_q),
+      .ready_i          (init_done),
       .read_window_i    (read_window),
       .snapshot_i       (snapshot),
       .count_valid_i    (source_hot & {N_RETURN_PORTS{result_valid_q}}),
@@ -503,15 +498,15 @@ module tt_token
   `TT_ASSERT(transfer_one_source, $onehot0(ret_transfer))
   `TT_ASSERT(conservation,
              ({1'b0, free_count} + {1'b0, allocated_q}) == (COUNT_BITS + 1)'(N_TOKENS))
-  `TT_ASSERT(phase_copy, marker_i.valid |-> phase_q[phase_i])
+  `TT_ASSERT(phase_copy, marker_i.valid |-> (at_phase[phase_i] && (phase == phase_i)))
   `TT_ASSERT(issue_from_head, issue |-> head_valid)
-  `TT_ASSERT(issue_after_init, issue |-> init_done_q)
+  `TT_ASSERT(issue_after_init, issue |-> init_done)
   `TT_ASSERT(issue_token_legal, (issue_token_o == '0) || token_in_range(issue_token_o))
-  `TT_ASSERT(release_in_phase6, release_i.valid |-> phase_q[6])
+  `TT_ASSERT(release_in_phase6, release_i.valid |-> at_phase[6])
   `TT_ASSERT(release_token_legal, release_i.valid |-> token_in_range(release_i.token))
-  `TT_ASSERT(marker_push_phases, marker_push_o.valid |-> (phase_q[3] || phase_q[5]))
-  `TT_ASSERT(check_after_init, resp_check_i.valid |-> init_done_q)
-  `TT_ASSERT(returns_after_init, (|accepted_valid) |-> init_done_q)
+  `TT_ASSERT(marker_push_phases, marker_push_o.valid |-> (at_phase[3] || at_phase[5]))
+  `TT_ASSERT(check_after_init, resp_check_i.valid |-> init_done)
+  `TT_ASSERT(returns_after_init, (|accepted_valid) |-> init_done)
   `TT_ASSERT(head_not_outstanding_check,
              (check_pending_q && row.outstanding && head_valid) |-> (head != resp_check_i.token))
   `TT_ASSERT(head_not_outstanding_return,
@@ -519,7 +514,7 @@ module tt_token
   `TT_ASSERT(head_not_outstanding_scan,
              (scan_pending_q && row.outstanding && head_valid) |-> (head != scan_token))
   `TT_ASSERT(marker_known, marker_i.valid |-> !$isunknown(marker_i))
-  `TT_ASSERT(decision_known, (marker_i.valid && phase_q[0]) |-> !$isunknown(decision_i))
+  `TT_ASSERT(decision_known, (marker_i.valid && at_phase[0]) |-> !$isunknown(decision_i))
   `TT_ASSERT_KNOWN(avail_known, token_avail_o)
   `TT_ASSERT_KNOWN(issue_token_known, issue_token_o)
   `TT_ASSERT_KNOWN(marker_push_known, marker_push_o.valid)
@@ -549,8 +544,58 @@ module tt_token
       outstanding_not_free,
       (current_lookup && row.outstanding) |-> !free_shadow_q[current_token[TOKEN_INDEX_BITS-1:0]])
   `TT_ASSERT(scanned_not_free,
-             (phase_q[8] && scan_pending_q && row.outstanding) |-> !free_shadow_q[scan_row])
+             (at_phase[8] && scan_pending_q && row.outstanding) |-> !free_shadow_q[scan_row])
   `TT_ASSERT(shadow_count, $countones(free_shadow_q) == int'(free_count))
+
+  // Crossing of the accepted returns, their results, and tokens passed over by a full FIFO
+  logic [  TOKEN_BITS-1:0] accepted_issue_q;  // token issued in that crossing
+  logic [PER_CROSSING-1:0] processed_valid_q;
+  logic [    N_TOKENS-1:0] stale_missed_q;
+  logic                    same_token;
+  logic                    reclaim_pair;
+  logic                    scan_meets_return;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_issue_q  <= '0;
+      processed_valid_q <= '0;
+      stale_missed_q    <= '0;
+    end else begin
+      if (at_phase[PHASES-1]) begin
+        accepted_issue_q <= issue_token_q;
+      end
+      if (return_phase) begin
+        processed_valid_q[second] <= current_ok;
+      end
+      if (issue) begin
+        stale_missed_q[head[TOKEN_INDEX_BITS-1:0]] <= 1'b0;
+      end
+      if (stale_due && stale_full) begin
+        stale_missed_q[scan_row] <= 1'b1;
+      end
+    end
+  end
+
+  // The second return of the crossing carries the token of a valid first one.
+  assign same_token = second && current_valid && processed_valid_q[0] &&
+      (current_token == accepted_data[0].token);
+  assign reclaim_pair = (current_source == RET_SW) != (accepted_source[0] == RET_SW);
+
+  always_comb begin
+    scan_meets_return = 1'b0;
+    for (int unsigned k = 0; k < PER_CROSSING; k++) begin
+      if (processed_valid_q[k] && (accepted_data[k].token == scan_token)) begin
+        scan_meets_return = 1'b1;
+      end
+    end
+  end
+
+  // COVER POINTS
+  `TT_COVER(return_at_issue, current_ok && (current_token == accepted_issue_q))
+  `TT_COVER(double_return, same_token && current_known && !current_ok)
+  `TT_COVER(return_reclaim_race, same_token && reclaim_pair)
+  `TT_COVER(stale_meets_return, at_phase[8] && scan_pending_q && scan_meets_return)
+  `TT_COVER(stale_fifo_full_refound, mark_stale && stale_missed_q[scan_row])
 `endif
 
 endmodule
