@@ -9,6 +9,7 @@ import signal
 import subprocess
 import sys
 import time
+import zlib
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -116,6 +117,9 @@ def build_variant(variant, build_root, jobs):
     (out_dir / SIM_BINARY).unlink(missing_ok=True)
     command = [
         verilator, "--binary", "--timing", "--assert",
+        # Flops and RAM arrays start random, seeded per run. Verilator 5.052 gives every word of
+        # one array the same value.
+        "--x-assign", "unique", "--x-initial", "unique",
         "--timescale", "1ps/1ps",
         "--top-module", "tt_tb",
         "-Mdir", str(out_dir / "obj"),
@@ -159,16 +163,25 @@ def build_variant(variant, build_root, jobs):
 
 
 # RUN
+def initial_state_seed(test_id):
+    """Seed of the random initial state, fixed per test so that a failure repeats."""
+    return zlib.crc32(test_id.encode()) % 1000000 + 1
+
+
 def run_one(test, build_root):
     test_id, variant, name, seed, limit = test
     out_dir = build_root / variant
     log_dir = out_dir / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     log_path = log_dir / f"{name}_{seed}.log"
-    command = [str(out_dir / SIM_BINARY), f"+TEST={name}", f"+SEED={seed}"]
+    state_seed = initial_state_seed(test_id)
+    command = [str(out_dir / SIM_BINARY), f"+TEST={name}", f"+SEED={seed}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{state_seed}"]
     start = time.monotonic()
     try:
         with open(log_path, "w") as log:
+            log.write(" ".join(command) + "\n")
+            log.flush()
             process = subprocess.Popen(command, cwd=log_dir, stdout=log, stderr=subprocess.STDOUT,
                                        start_new_session=True)
             try:

@@ -10,7 +10,7 @@ module tt_tb;
 
   // DUT PORTS
   logic                                  clk_i = 1'b0;
-  logic                                  rst_ni = 1'b0;
+  logic                                  rst_ni = 1'b1;
   logic                                  bc_strobe_i = 1'b0;
   logic [N_CHANNELS-1:0]                 link_valid_i = '0;
   logic [N_CHANNELS-1:0][FRAME_BITS-1:0] link_frame_i = '0;
@@ -196,6 +196,13 @@ module tt_tb;
       finish_requested = 1'b1;
     end
     if (finish_requested) finish_test();
+  end
+
+  // POWER-UP RESET
+  // The reset falls before the first clock edge, so every flop leaves its random initial
+  // value through the asynchronous reset, as it does in silicon.
+  initial begin
+    #1 rst_ni = 1'b0;
   end
 
   // MAIN

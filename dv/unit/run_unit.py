@@ -6,6 +6,7 @@ import os
 import subprocess
 import sys
 import time
+import zlib
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -16,15 +17,11 @@ UNITS = {
     "token": {
         "top": "tt_token_tb",
         "dir": "dv/unit/token",
-        "rtl": "tt_token",
-        "prefix": "tt_token_",
         "small": ["TT_N_TOKENS=256"],
     },
     "link": {
         "top": "tt_link_rx_tb",
         "dir": "dv/unit/link",
-        "rtl": "tt_link_rx",
-        "prefix": "tt_link_",
         "small": ["TT_N_CHANNELS=4", "TT_ALIGN_DEPTH=4"],
     },
 }
@@ -84,12 +81,14 @@ def test_list(patterns):
     return selected
 
 
-def rtl_files(unit):
-    info = UNITS[unit]
-    rtl = ROOT / "rtl"
-    main = rtl / f"{info['rtl']}.sv"
-    subs = sorted(p for p in rtl.glob(f"{info['prefix']}*.sv") if p != main)
-    return [rtl / "tt_pkg.sv", rtl / "tt_ram_sp.sv", main] + subs
+def rtl_files():
+    names = (ROOT / "rtl" / "tattler_tcu.f").read_text().split()
+    return [name.replace("${TT_ROOT}", str(ROOT)) for name in names
+            if name.endswith(".sv") and not name.endswith("/tattler_tcu.sv")]
+
+
+def initial_state_seed(test_id):
+    return zlib.crc32(test_id.encode()) % 1000000 + 1
 
 
 def build(unit, config, build_dir):
@@ -100,9 +99,13 @@ def build(unit, config, build_dir):
     defines = [f"-D{d}" for d in (info["small"] if config == "small" else [])]
     tb_dir = ROOT / info["dir"]
     cmd = [VERILATOR, "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+           # Flops and RAM arrays start random, seeded per run. Verilator 5.052 gives every word
+           # of one array the same value.
+           "--x-assign", "unique", "--x-initial", "unique",
            "-Wno-fatal", "--top-module", info["top"], "-Mdir", str(obj), "-o", "sim",
-           "-j", "2", f"-I{ROOT / 'rtl'}", f"-I{tb_dir}"] + defines
-    cmd += [str(p) for p in rtl_files(unit)]
+           "-j", "2", f"-I{ROOT / 'rtl'}", f"-I{tb_dir}", f"-I{ROOT / 'dv' / 'unit' / 'common'}"]
+    cmd += defines
+    cmd += rtl_files()
     cmd += [str(tb_dir / f"{info['top']}.sv")]
     if unit == "token":
         # simulation version of the token proof's properties, bound into tt_token
@@ -126,10 +129,14 @@ def run_one(test_id, unit, config, name, seed, limit, build_dir):
     start = time.time()
     if not sim.exists():
         return test_id, False, "no simulator", 0.0
+    command = [str(sim), f"+TEST={name}", f"+SEED={seed}", "+verilator+rand+reset+2",
+               f"+verilator+seed+{initial_state_seed(test_id)}"]
     try:
         with open(log, "w") as out:
-            result = subprocess.run([str(sim), f"+TEST={name}", f"+SEED={seed}"], cwd=build_dir,
-                                    stdout=out, stderr=subprocess.STDOUT, timeout=limit)
+            out.write(" ".join(command) + "\n")
+            out.flush()
+            result = subprocess.run(command, cwd=build_dir, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=limit)
         code = result.returncode
     except subprocess.TimeoutExpired:
         return test_id, False, f"timeout after {limit} s", time.time() - start

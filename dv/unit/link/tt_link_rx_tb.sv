@@ -27,6 +27,7 @@ module tt_link_rx_tb;
   // BUS OPERATION KINDS
   localparam int KIND_PLAIN = 0;
   localparam int KIND_CHECKED = 1;
+  localparam int BUS_KIND = KIND_CHECKED;  // bus_read and bus_write
 
   // FRAME SOURCE EVENTS
   localparam int EVENT_SKIP = 0;  // no regular frame in this crossing
@@ -35,14 +36,6 @@ module tt_link_rx_tb;
   localparam int EVENT_EXTRA = 3;  // extra good frame for A(q)+arg after the regular one
   localparam int EVENT_OFF = 4;  // source off from this crossing
   localparam int EVENT_ON = 5;  // source on from this crossing
-
-  typedef struct {
-    int        kind;
-    bit        write;
-    bit [15:0] addr;
-    bit [31:0] wdata;
-    int        id;
-  } bus_op_t;
 
   typedef struct {
     int unsigned channel;
@@ -56,14 +49,7 @@ module tt_link_rx_tb;
     bit [43:0]   data;
   } injection_t;
 
-  // CLOCK AND RESET
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "tt_unit_common.svh"
 
   // DUT
   logic         [PHASE_BITS-1:0]                 phase_i;
@@ -91,29 +77,12 @@ module tt_link_rx_tb;
   );
 
   // TEST CONTROL
-  string test_name;
-  int unsigned seed;
-  bit trace;
-  int unsigned errors;
-  longint max_cycles;
-  longint cycle;
-  int unsigned reset_hold;
-  bus_op_t post_reset_ops[$];
-  bit snap_marks[int unsigned];
-  bit swap_marks[int unsigned];
   bit [11:0] xid_loads[int unsigned];
   bit [11:0] latency_changes[int unsigned];
 
   // TIMEBASE
-  bit locked;
-  bit lock_xing;
-  int unsigned lock_wait;
-  bit cur_valid;
-  int unsigned cur_q;
-  int unsigned cur_phase;
   bit [11:0] local_id;
   bit [11:0] latency;
-  tt_marker_t cur_marker;
   tt_marker_t prev_marker;
 
   // REFERENCE AND EXPECTED WORDS
@@ -142,17 +111,6 @@ module tt_link_rx_tb;
   longint frames_sent;
   longint bad_sent;
 
-  // REGISTER BUS
-  bus_op_t bus_q[$];
-  bus_op_t bus_cur;
-  bit bus_active;
-  int unsigned bus_gap;
-  longint bus_deadline;
-  int bus_next_id;
-  bit [31:0] bus_rdata[int];
-  bit bus_err[int];
-  int unsigned bus_done_q[int];
-
   // FAULT TRACKING: events, crossings with events, pulses
   longint events_total[5];
   longint pulses_total[5];
@@ -165,65 +123,23 @@ module tt_link_rx_tb;
   int unsigned last_swap_q;
   bit counter_reads_at[int unsigned];
 
-  // REPORTING
-  function automatic void fail(string msg);
-    errors++;
-    if (errors <= 30) begin
-      $display("ERROR %s seed %0d crossing %0d phase %0d cycle %0d: %s", test_name, seed, cur_q,
-               cur_phase, cycle, msg);
-    end
-  endfunction
-
-  function automatic void expect_eq(longint got, longint want, string what);
-    if (got != want) fail($sformatf("%s: expected %0d, seen %0d", what, want, got));
-  endfunction
-
-  function automatic int unsigned rand_below(int unsigned limit);
-    return (limit == 0) ? 0 : $urandom_range(limit - 1, 0);
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return rand_below(100) < percent;
-  endfunction
-
   // STATE RESET
   function automatic void tb_reset_state();
-    locked = 0;
-    lock_xing = 0;
-    lock_wait = 2 + rand_below(20);
-    cur_valid = 0;
-    cur_q = 0;
-    cur_phase = 0;
+    reset_common();
     local_id = '0;
     latency = 12'd4;
-    cur_marker = '0;
     prev_marker = '0;
     model = new();
     odd_valid_reads = 0;
     for (int c = 0; c < NCH; c++) begin
       for (int p = 0; p < PHASES; p++) slot_used[c][p] = 0;
     end
-    if (bus_active) begin
-      bus_err[bus_cur.id] = 1;
-      bus_rdata[bus_cur.id] = '0;
-      bus_done_q[bus_cur.id] = 0;
-    end
-    foreach (bus_q[i]) begin
-      bus_err[bus_q[i].id] = 1;
-      bus_rdata[bus_q[i].id] = '0;
-      bus_done_q[bus_q[i].id] = 0;
-    end
-    bus_q.delete();
-    bus_active = 0;
-    bus_gap = 0;
     for (int k = 0; k < 5; k++) begin
       events_total[k] = 0;
       pulses_total[k] = 0;
       settled[k] = 0;
       event_xings[k].delete();
     end
-    snap_marks.delete();
-    swap_marks.delete();
     xid_loads.delete();
     latency_changes.delete();
     source_events.delete();
@@ -249,75 +165,17 @@ module tt_link_rx_tb;
   endfunction
 
   // BUS REQUESTS
-  function automatic int bus_post(int kind, bit write, bit [15:0] addr, bit [31:0] wdata);
-    bus_op_t op;
-    op.kind = kind;
-    op.write = write;
-    op.addr = addr;
-    op.wdata = wdata;
-    op.id = bus_next_id++;
-    bus_q.push_back(op);
-    return op.id;
+  function automatic int bus_kind(int kind, bit write, bit [15:0] addr);
+    return kind;
   endfunction
 
-  task automatic bus_wait(int id, output bit [31:0] rdata, output bit err);
-    while (!bus_done_q.exists(id)) @(posedge clk);
-    rdata = bus_rdata[id];
-    err   = bus_err[id];
-    bus_done_q.delete(id);
-    bus_rdata.delete(id);
-    bus_err.delete(id);
-  endtask
-
-  task automatic bus_read(bit [15:0] addr, output bit [31:0] rdata, output bit err);
-    int id = bus_post(KIND_CHECKED, 0, addr, '0);
-    bus_wait(id, rdata, err);
-  endtask
-
-  task automatic bus_write(bit [15:0] addr, bit [31:0] wdata, output bit err);
-    bit [31:0] unused;
-    int id = bus_post(KIND_CHECKED, 1, addr, wdata);
-    bus_wait(id, unused, err);
-  endtask
-
-  // TIMEBASE AND CROSSING START
-  function automatic void advance_timebase();
-    if (!locked) begin
-      cur_phase = 0;
-      if (lock_wait > 0) begin
-        lock_wait--;
-      end else begin
-        locked = 1;
-        lock_xing = 1;
-      end
-    end else begin
-      cur_phase = (cur_phase == PHASES - 1) ? 0 : cur_phase + 1;
-      if (cur_phase == 0) begin
-        if (lock_xing) begin
-          lock_xing = 0;
-          cur_valid = 1;
-          cur_q = 0;
-          local_id = '0;
-        end else begin
-          cur_q++;
-          local_id++;
-        end
-        start_crossing();
-      end
-    end
-  endfunction
-
+  // CROSSING START
   function automatic void start_crossing();
     tt_marker_t marker;
+    local_id = (cur_q == 0) ? 12'd0 : local_id + 12'd1;
     if (xid_loads.exists(cur_q)) local_id = xid_loads[cur_q];
     if (latency_changes.exists(cur_q)) latency = latency_changes[cur_q];
-    marker = '0;
-    marker.valid = 1;
-    marker.run = (cur_q >= RUN_XING);
-    marker.swap = swap_marks.exists(cur_q);
-    marker.snap = snap_marks.exists(cur_q);
-    marker.xnum = cur_q;
-    marker.evt_addr = 16'(cur_q);
+    marker = crossing_marker();
     marker.xid = local_id - latency;
     marker.xid_jump = (cur_q == 0) || (marker.xid != prev_marker.xid + 12'd1);
     prev_marker = marker;
@@ -446,8 +304,6 @@ module tt_link_rx_tb;
 
   // INPUT DRIVE, ONE CYCLE
   function automatic void drive_cycle();
-    cycle++;
-    advance_timebase();
     phase_i  = PHASE_BITS'(cur_phase);
     marker_i = cur_valid ? cur_marker : '0;
 
@@ -464,25 +320,7 @@ module tt_link_rx_tb;
     end
     note_frame_events();
 
-    if (!bus_active) begin
-      if (bus_gap > 0) begin
-        bus_gap--;
-      end else if (bus_q.size() > 0) begin
-        bus_cur = bus_q.pop_front();
-        bus_active = 1;
-        bus_deadline = cycle + BUS_TIMEOUT;
-      end
-    end
-    bus_req_i = '0;
-    if (bus_active) begin
-      bus_req_i.valid = 1;
-      bus_req_i.write = bus_cur.write;
-      bus_req_i.addr  = bus_cur.addr;
-      bus_req_i.wdata = bus_cur.wdata;
-    end else begin
-      bus_req_i.addr  = 16'($urandom);
-      bus_req_i.wdata = $urandom;
-    end
+    bus_req_i = bus_request(1, 0);
   endfunction
 
   // FAULT EVENTS: 0 crc, 1 slip, 2 missing, 3 hot, 4 stuck
@@ -525,12 +363,7 @@ module tt_link_rx_tb;
 
   // OUTPUT CHECKS, ONE CYCLE
   function automatic void bus_complete(bit [31:0] rdata, bit err);
-    bus_op_t op = bus_cur;
-    bus_active = 0;
-    bus_gap = 1 + rand_below(3);
-    bus_rdata[op.id] = rdata;
-    bus_err[op.id] = err;
-    bus_done_q[op.id] = cur_q;
+    bus_op_t op = bus_retire(rdata, err);
     if (op.kind != KIND_CHECKED) return;
     if (op.write) begin
       bit ok = model.write(op.addr, op.wdata);
@@ -552,14 +385,7 @@ module tt_link_rx_tb;
     tt_link_ref::aligned_t want;
     tt_marker_t            want_marker;
 
-    // Register bus
-    if (bus_rsp_o.ready) begin
-      if (!bus_active) fail("bus ready without a request");
-      else bus_complete(bus_rsp_o.rdata, bus_rsp_o.err);
-    end else if (bus_active && cycle > bus_deadline) begin
-      fail($sformatf("bus request 0x%04h not answered in time", bus_cur.addr));
-      bus_complete('0, 1);
-    end
+    bus_sample(bus_rsp_o);
 
     // Fault pulses
     if (fault_o.link_crc) pulses_total[0]++;
@@ -632,48 +458,7 @@ module tt_link_rx_tb;
     if (cur_phase == PHASES - 1) check_pulses();
   endfunction
 
-  // ENGINE
-  always @(negedge clk) begin
-    if (reset_hold > 0) begin
-      if (rst_n) #(1 + rand_below(3));
-      rst_n = 1'b0;
-      reset_hold--;
-      tb_reset_state();
-      drive_idle();
-      if (reset_hold == 0) begin
-        foreach (post_reset_ops[i]) bus_q.push_back(post_reset_ops[i]);
-        post_reset_ops.delete();
-      end
-    end else begin
-      rst_n = 1'b1;
-      drive_cycle();
-      #1;
-      sample_cycle();
-    end
-  end
-
-  always @(posedge clk) begin
-    if (max_cycles > 0 && cycle > max_cycles) begin
-      fail($sformatf("watchdog: %0d cycles", max_cycles));
-      finish_test();
-    end
-  end
-
   // TEST HELPERS
-  task automatic wait_xing(int unsigned q, int unsigned phase = 0);
-    while (!(cur_valid && (cur_q > q || (cur_q == q && cur_phase >= phase)))) @(posedge clk);
-  endtask
-
-  task automatic wait_cycles(int unsigned n);
-    repeat (n) @(posedge clk);
-  endtask
-
-  task automatic boot();
-    reset_hold = 4;
-    wait_cycles(6);
-    while (!cur_valid) @(posedge clk);
-  endtask
-
   function automatic void source_event(int unsigned q, int unsigned c, int kind, int arg = 0);
     source_events[q].push_back('{channel: c, kind: kind, arg: arg});
   endfunction
@@ -743,21 +528,11 @@ module tt_link_rx_tb;
         "%s seed %0d: %0d crossings, %0d frames, events crc %0d slip %0d missing %0d hot %0d stuck %0d",
         test_name, seed, cur_q, frames_sent, events_total[0], events_total[1], events_total[2],
         events_total[3], events_total[4]);
-    if (errors == 0) begin
-      $display("TEST PASSED %s seed %0d", test_name, seed);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s seed %0d: %0d errors", test_name, seed, errors);
-      $fatal(1, "test failed");
-    end
+    report_verdict();
   endtask
 
   initial begin
-    rst_n = 1'b0;
-    reset_hold = 0;
-    cycle = 0;
-    errors = 0;
-    bus_next_id = 0;
+    start_common("window");
     frames_sent = 0;
     bad_sent = 0;
     payload_mode = 0;
@@ -772,11 +547,6 @@ module tt_link_rx_tb;
     last_swap_q = 0;
     all_sources(0, 2);
     drive_idle();
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "window";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    trace = $test$plusargs("TRACE");
-    void'($urandom(seed));
-    max_cycles = 0;
     tb_reset_state();
     crc_self_test();
     run_test(test_name);

@@ -27,20 +27,13 @@ module tt_token_tb;
   localparam int KIND_STALE = 3;
   localparam int KIND_RECLAIM = 4;
   localparam int KIND_COUNTER = 5;
+  localparam int BUS_KIND = KIND_PLAIN;  // bus_read and bus_write
 
   // ISSUE MODES OF THE COMMAND ROLE
   localparam int ISSUE_NONE = 0;
   localparam int ISSUE_ALWAYS = 1;
   localparam int ISSUE_RANDOM = 2;
   localparam int ISSUE_PLAN = 3;
-
-  typedef struct {
-    int        kind;
-    bit        write;
-    bit [15:0] addr;
-    bit [31:0] wdata;
-    int        id;
-  } bus_op_t;
 
   typedef struct {
     bit [31:0]   data;
@@ -53,14 +46,7 @@ module tt_token_tb;
     bit [11:0] xid;
   } resp_plan_t;
 
-  // CLOCK AND RESET
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "tt_unit_common.svh"
 
   // DUT
   logic          [PHASE_BITS-1:0]       phase_i;
@@ -114,12 +100,6 @@ module tt_token_tb;
   );
 
   // TEST CONTROL
-  string test_name;
-  bit trace;
-  int unsigned seed;
-  int unsigned errors;
-  longint max_cycles;
-  longint cycle;
 
   int issue_mode;
   int unsigned issue_percent;
@@ -129,21 +109,10 @@ module tt_token_tb;
   bit room_low;
   int unsigned room_low_percent;
   bit room_low_xing[int unsigned];
-  bit snap_marks[int unsigned];
-  bit swap_marks[int unsigned];
   resp_plan_t resp_plan[int unsigned];
   bit random_traffic;
-  int unsigned reset_hold;
-  bus_op_t post_reset_ops[$];
 
   // TIMEBASE
-  bit locked;
-  bit lock_xing;
-  int unsigned lock_wait;
-  bit cur_valid;
-  int unsigned cur_q;
-  int unsigned cur_phase;
-  tt_marker_t cur_marker;
   tt_marker_t marker_hist[8];
 
   // COMMAND ROLE AND REFERENCE
@@ -170,17 +139,6 @@ module tt_token_tb;
   int unsigned request_age[4];
   longint accepted_total[4];
 
-  // REGISTER BUS
-  bus_op_t bus_q[$];
-  bus_op_t bus_cur;
-  bit bus_active;
-  int unsigned bus_gap;
-  longint bus_deadline;
-  int bus_next_id;
-  bit [31:0] bus_rdata[int];
-  bit bus_err[int];
-  int unsigned bus_done_q[int];
-
   // FAULT TRACKING
   longint events_unknown;
   longint events_duplicate;
@@ -202,36 +160,9 @@ module tt_token_tb;
   int unsigned next_snap_q;
   int unsigned stale_reads;
 
-  // REPORTING
-  function automatic void fail(string msg);
-    errors++;
-    if (errors <= 30) begin
-      $display("ERROR %s seed %0d crossing %0d phase %0d cycle %0d: %s", test_name, seed, cur_q,
-               cur_phase, cycle, msg);
-    end
-  endfunction
-
-  function automatic void expect_eq(longint got, longint want, string what);
-    if (got != want) fail($sformatf("%s: expected %0d, seen %0d", what, want, got));
-  endfunction
-
-  function automatic int unsigned rand_below(int unsigned limit);
-    return (limit == 0) ? 0 : $urandom_range(limit - 1, 0);
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return rand_below(100) < percent;
-  endfunction
-
   // STATE RESET
   function automatic void tb_reset_state();
-    locked = 0;
-    lock_xing = 0;
-    lock_wait = 2 + rand_below(20);
-    cur_valid = 0;
-    cur_q = 0;
-    cur_phase = 0;
-    cur_marker = '0;
+    reset_common();
     foreach (marker_hist[i]) marker_hist[i] = '0;
     model = new();
     exp_x = '{default: 0};
@@ -255,19 +186,6 @@ module tt_token_tb;
       passed_over[s] = 0;
       request_age[s] = 0;
     end
-    if (bus_active) begin
-      bus_err[bus_cur.id] = 1;
-      bus_rdata[bus_cur.id] = '0;
-      bus_done_q[bus_cur.id] = 0;
-    end
-    foreach (bus_q[i]) begin
-      bus_err[bus_q[i].id] = 1;
-      bus_rdata[bus_q[i].id] = '0;
-      bus_done_q[bus_q[i].id] = 0;
-    end
-    bus_q.delete();
-    bus_active = 0;
-    bus_gap = 0;
     events_unknown = 0;
     events_duplicate = 0;
     events_stale = 0;
@@ -282,8 +200,6 @@ module tt_token_tb;
     pulses_stale = 0;
     init_seen = 0;
     due.delete();
-    snap_marks.delete();
-    swap_marks.delete();
     resp_plan.delete();
     issue_plan.delete();
     room_low_xing.delete();
@@ -303,36 +219,9 @@ module tt_token_tb;
   endfunction
 
   // BUS REQUESTS
-  function automatic int bus_post(int kind, bit write, bit [15:0] addr, bit [31:0] wdata);
-    bus_op_t op;
-    op.kind = (write && addr == ADDR_RECLAIM) ? KIND_RECLAIM : kind;
-    op.write = write;
-    op.addr = addr;
-    op.wdata = wdata;
-    op.id = bus_next_id++;
-    bus_q.push_back(op);
-    return op.id;
+  function automatic int bus_kind(int kind, bit write, bit [15:0] addr);
+    return (write && addr == ADDR_RECLAIM) ? KIND_RECLAIM : kind;
   endfunction
-
-  task automatic bus_wait(int id, output bit [31:0] rdata, output bit err);
-    while (!bus_done_q.exists(id)) @(posedge clk);
-    rdata = bus_rdata[id];
-    err   = bus_err[id];
-    bus_done_q.delete(id);
-    bus_rdata.delete(id);
-    bus_err.delete(id);
-  endtask
-
-  task automatic bus_read(bit [15:0] addr, output bit [31:0] rdata, output bit err);
-    int id = bus_post(KIND_PLAIN, 0, addr, '0);
-    bus_wait(id, rdata, err);
-  endtask
-
-  task automatic bus_write(bit [15:0] addr, bit [31:0] wdata, output bit err);
-    bit [31:0] unused;
-    int id = bus_post(KIND_PLAIN, 1, addr, wdata);
-    bus_wait(id, unused, err);
-  endtask
 
   task automatic reclaim(bit [11:0] token, bit [11:0] xid);
     bit [31:0] unused;
@@ -341,42 +230,12 @@ module tt_token_tb;
     bus_wait(id, unused, err);
   endtask
 
-  // TIMEBASE AND CROSSING START
-  function automatic void advance_timebase();
-    if (!locked) begin
-      cur_phase = 0;
-      if (lock_wait > 0) begin
-        lock_wait--;
-      end else begin
-        locked = 1;
-        lock_xing = 1;
-      end
-    end else begin
-      cur_phase = (cur_phase == PHASES - 1) ? 0 : cur_phase + 1;
-      if (cur_phase == 0) begin
-        if (lock_xing) begin
-          lock_xing = 0;
-          cur_valid = 1;
-          cur_q = 0;
-        end else begin
-          cur_q++;
-        end
-        start_crossing();
-      end
-    end
-  endfunction
-
+  // CROSSING START
   function automatic void start_crossing();
     tt_marker_t marker;
     tt_marker_t c2;
-    marker = '0;
-    marker.valid = 1;
-    marker.run = (cur_q >= RUN_XING);
-    marker.swap = swap_marks.exists(cur_q);
-    marker.snap = snap_marks.exists(cur_q);
+    marker = crossing_marker();
     marker.xid_jump = (cur_q == 0);
-    marker.xnum = cur_q;
-    marker.evt_addr = 16'(cur_q);
     marker.xid = 12'(cur_q - 4);
     marker_hist[cur_q%8] = marker;
     cur_marker = marker;
@@ -433,9 +292,6 @@ module tt_token_tb;
 
   // INPUT DRIVE, ONE CYCLE
   function automatic void drive_cycle();
-    cycle++;
-    advance_timebase();
-
     phase_i = PHASE_BITS'(cur_phase);
     marker_i = cur_valid ? cur_marker : '0;
     decision_i = cur_valid ? cur_decision : '0;
@@ -475,30 +331,7 @@ module tt_token_tb;
       ret_tdata[s]  = src_valid[s] ? src_data[s] : $urandom;
     end
 
-    // Register bus
-    if (!bus_active) begin
-      if (bus_gap > 0) begin
-        bus_gap--;
-      end else if (bus_q.size() > 0) begin
-        bus_cur = bus_q.pop_front();
-        bus_active = 1;
-        bus_deadline = cycle + BUS_TIMEOUT;
-        if (!cur_valid || cur_q < RUN_XING) begin
-          // Returns and counters may wait for initialisation and the first running crossing
-          bus_deadline += (RUN_XING + 2 - (cur_valid ? cur_q : 0)) * PHASES + 64;
-        end
-      end
-    end
-    bus_req_i = '0;
-    if (bus_active) begin
-      bus_req_i.valid = 1;
-      bus_req_i.write = bus_cur.write;
-      bus_req_i.addr  = bus_cur.addr;
-      bus_req_i.wdata = bus_cur.wdata;
-    end else if (scramble) begin
-      bus_req_i.addr  = 16'($urandom);
-      bus_req_i.wdata = $urandom;
-    end
+    bus_req_i = bus_request(scramble, 1);
   endfunction
 
   // OUTPUT CHECKS, ONE CYCLE
@@ -548,12 +381,7 @@ module tt_token_tb;
   endfunction
 
   function automatic void bus_complete(bit [31:0] rdata, bit err);
-    bus_op_t op = bus_cur;
-    bus_active = 0;
-    bus_gap = 1 + rand_below(3);
-    bus_rdata[op.id] = rdata;
-    bus_err[op.id] = err;
-    bus_done_q[op.id] = cur_q;
+    bus_op_t op = bus_retire(rdata, err);
     case (op.kind)
       KIND_FREE, KIND_ALLOCATED: begin
         int unsigned low = exp_x.free_start;
@@ -635,14 +463,7 @@ module tt_token_tb;
       end
     end
 
-    // Register bus
-    if (bus_rsp_o.ready) begin
-      if (!bus_active) fail("bus ready without a request");
-      else bus_complete(bus_rsp_o.rdata, bus_rsp_o.err);
-    end else if (bus_active && cycle > bus_deadline) begin
-      fail($sformatf("bus request 0x%04h not answered in time", bus_cur.addr));
-      bus_complete('0, 1);
-    end
+    bus_sample(bus_rsp_o);
 
     // Initialisation
     if (init_done_o) init_seen = 1;
@@ -767,48 +588,7 @@ module tt_token_tb;
     end
   endfunction
 
-  // ENGINE
-  always @(negedge clk) begin
-    if (reset_hold > 0) begin
-      if (rst_n) #(1 + rand_below(3));
-      rst_n = 1'b0;
-      reset_hold--;
-      tb_reset_state();
-      drive_idle();
-      if (reset_hold == 0) begin
-        foreach (post_reset_ops[i]) bus_q.push_back(post_reset_ops[i]);
-        post_reset_ops.delete();
-      end
-    end else begin
-      rst_n = 1'b1;
-      drive_cycle();
-      #1;
-      sample_cycle();
-    end
-  end
-
-  always @(posedge clk) begin
-    if (max_cycles > 0 && cycle > max_cycles) begin
-      fail($sformatf("watchdog: %0d cycles", max_cycles));
-      finish_test();
-    end
-  end
-
   // TEST HELPERS
-  task automatic wait_xing(int unsigned q, int unsigned phase = 0);
-    while (!(cur_valid && (cur_q > q || (cur_q == q && cur_phase >= phase)))) @(posedge clk);
-  endtask
-
-  task automatic wait_cycles(int unsigned n);
-    repeat (n) @(posedge clk);
-  endtask
-
-  task automatic boot();
-    reset_hold = 4;
-    wait_cycles(6);
-    while (!cur_valid) @(posedge clk);
-  endtask
-
   function automatic void post_return(int unsigned src, bit [11:0] token, bit [11:0] xid,
                                       int unsigned at_q, int unsigned at_phase = 0);
     ret_item_t item;
@@ -898,21 +678,11 @@ module tt_token_tb;
         "%s seed %0d: %0d crossings, %0d tokens issued, returns L1 %0d L2 %0d DAQ %0d reclaim %0d",
         test_name, seed, cur_q, issued_log.size(), accepted_total[0], accepted_total[1],
         accepted_total[2], accepted_total[3]);
-    if (errors == 0) begin
-      $display("TEST PASSED %s seed %0d", test_name, seed);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s seed %0d: %0d errors", test_name, seed, errors);
-      $fatal(1, "test failed");
-    end
+    report_verdict();
   endtask
 
   initial begin
-    rst_n = 1'b0;
-    reset_hold = 0;
-    cycle = 0;
-    errors = 0;
-    bus_next_id = 0;
+    start_common("init");
     cfg_i = '0;
     issue_mode = ISSUE_NONE;
     issue_percent = 50;
@@ -924,11 +694,6 @@ module tt_token_tb;
     src_gap_percent = 0;
     for (int s = 0; s < 4; s++) accepted_total[s] = 0;
     drive_idle();
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "init";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    trace = $test$plusargs("TRACE");
-    void'($urandom(seed));
-    max_cycles = 0;
     tb_reset_state();
     run_test(test_name);
     finish_test();
