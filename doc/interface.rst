@@ -236,7 +236,12 @@ Each busy line is filtered every cycle. A line is busy at once when ``busy_i`` i
 idle only after ``BUSY_HOLD`` consecutive low samples. With ``r`` the count of consecutive low
 samples before the current cycle, a high sample with ``0 < r < BUSY_HOLD`` is a rejected glitch,
 counted per partition. ``BUSY_HOLD = 0`` passes the line through. After reset every line is idle, with its count of
-low samples saturated, so the first high sample is never a glitch.
+low samples saturated at 65,535, so the first high sample is never a glitch.
+
+The filter runs from the first cycle after reset, also before the lock and in the cycles up to
+crossing 0. ``BUSY_HOLD`` keeps its reset value 0 until the first swap applies it, so a line is not
+held busy before then, but its low samples from reset on count in ``r``. A hold raised later
+therefore holds a line busy that went low before crossing 0 until ``r`` reaches the hold.
 
 The busy vector of aligned crossing ``m`` is the filtered value after the last cycle of port
 crossing ``m``. It is used for the required-idle masks, the issued partition mask and the
@@ -523,6 +528,89 @@ crossing ``s+4`` on returns the new snapshot.
 A 48-bit value is read as two words. Reading the low word latches the high word, and the next
 read of the high word of the same page returns the latched value, so the value never tears.
 
+Live registers
+--------------
+
+``STATUS``, ``IRQ_STATUS``, ``XNUM``, ``XID``, ``FREE_COUNT``, ``ALLOCATED_COUNT``,
+``RESP_OCCUPANCY`` and ``OCCUPANCY`` show the present state of the block rather than a snapshot.
+Apart from the ``STATUS`` bits that follow requests and copies and from ``IRQ_STATUS`` bits cleared
+by software, they change only at phase 0 of a crossing. Every read completed in port crossing ``q``
+therefore returns the same value, and reads within one crossing agree with one another.
+
+===================  ============================================================================
+Register             Value of a read completed in port crossing ``q``
+===================  ============================================================================
+XNUM                 ``q``
+XID                  ``L(q)`` and ``E(q)``
+FREE_COUNT           free tokens after step 7 of crossing ``q-1``
+ALLOCATED_COUNT      ``N_TOKENS`` less ``FREE_COUNT``
+RESP_OCCUPANCY       entries of the response FIFO after step 7 of crossing ``q-1``, markers
+                     included
+OCCUPANCY            records that entered the history queue in crossings before ``q``, less the
+                     records transferred in crossings before ``q``
+IRQ_STATUS           the bits set by the events of crossings before ``q-1`` and not cleared since
+===================  ============================================================================
+
+Before crossing 0, ``XNUM`` and ``XID`` read zero. Reads of ``FREE_COUNT`` and ``ALLOCATED_COUNT``
+wait until the free list is initialised. A request register written before crossing 0 counts as
+written in crossing 0.
+
+=============  ================  ==============================================================
+STATUS bit     Name              Reads one
+=============  ================  ==============================================================
+0              locked            from the cycle after the locking strobe until the next reset
+1              running           in port crossings ``q >= 1024``
+2, 4, 6, 8, 9  pending           from the cycle after the write to the request register up to
+                                 the last cycle of the crossing before its raise
+3              swap busy         in crossings ``s`` to ``s+3`` of a swap raised at ``s``, then
+                                 while the bank copies run, and never from crossing ``s+64`` on
+5              snapshot busy     in crossings ``s`` to ``s+3`` of a snapshot raised at ``s``,
+                                 then while the copy runs, and never from crossing ``s+64`` on
+7              luminosity busy   in crossings ``s`` to ``s+3`` of a luminosity swap raised at
+                                 ``s``, then while the scrub runs, and never from crossing
+                                 ``s+1024`` on
+10             active table      after an odd number of luminosity swaps, changing at phase 0
+                                 of the raise crossing
+=============  ================  ==============================================================
+
+The length of a bank copy, snapshot copy or scrub is left to the implementation within these
+bounds, so the three busy bits are the only live bits that a read from ``s+4`` up to the bound
+may return either way.
+
+Sticky bits and interrupt
+'''''''''''''''''''''''''
+
+An event sets its ``IRQ_STATUS`` bit exactly when it steps one of the counters below, so nothing is
+set in the start-up interval. The bits of the events handled in port crossing ``q`` are set
+together at phase 0 of crossing ``q+2``, which leaves every unit a crossing to report them. A
+write of one clears a bit from the next cycle on, except a bit that is set in the cycle of the
+write, which stays set. ``irq_o`` is registered: in every cycle it is the OR of ``IRQ_STATUS AND
+IRQ_ENABLE`` as a read completed in the previous cycle would have returned them, and it is low
+during reset.
+
+====  ==================  ===========================================  ==============================
+Bit   Fault               Counters                                     Handled in port crossing
+====  ==================  ===========================================  ==============================
+0     timing              TIMING_FAULTS                                of the strobe
+1     late request        LATE_REQUESTS                                of the write
+2     CRC error           CRC_ERRORS                                   of the frame
+3     slip                SLIPS                                        of the frame
+4     missing frame       MISSING                                      ``m`` (stage A)
+5     hot bit             HOT_EVENTS                                   ``m`` of the window end
+6     stuck bit           STUCK_EVENTS                                 ``m`` of the window end
+7     busy glitch         GLITCHES                                     of the sample
+8     unknown return      RET_UNKNOWN                                  of step 3 that classifies it
+9     duplicate return    RET_DUPLICATE                                of step 3 that classifies it
+10    invalid response    RESP_BAD_CMD, RESP_BAD_TOKEN                 of step 2 that classifies it
+11    stale token         STALE_FOUND                                  of step 5 that marks it
+12    deadtime veto       VETO_GAP, VETO_BUCKET0, VETO_BUCKET1,        ``m+2`` (step 6)
+                          VETO_RUN, VETO_RESPONSE
+13    token veto          VETO_TOKEN                                   ``m+2`` (step 6)
+14    history veto        VETO_HISTORY                                 ``m+2`` (step 6)
+====  ==================  ===========================================  ==============================
+
+Here ``m`` is the aligned crossing of the event.
+
 Reset
 -----
 
@@ -596,7 +684,7 @@ Offset   Name                  Access  Reset   Content
                                                busy, [4] snapshot pending, [5] snapshot busy, [6]
                                                luminosity swap pending, [7] luminosity busy, [8]
                                                pointer reset pending, [9] crossing-ID load pending,
-                                               [10] active luminosity table
+                                               [10] active luminosity table (see Live registers)
 0x010    IRQ_STATUS            W1C     0       sticky fault bits (table below)
 0x014    IRQ_ENABLE            RW      0       ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE
 0x018    XNUM                  RO      0       current port crossing number

@@ -50,16 +50,26 @@ The model (``dv/model/tt_model.c``) follows the interface specification, section
 within a crossing", step by step. The testbench calls it as follows.
 
 * In every cycle from crossing 0 on it reports a strobe in a wrong phase, every link frame and
-  the busy lines, and at phase 0 the luminosity and polarization inputs.
+  the busy lines, and at phase 0 the luminosity and polarization inputs. In the cycles from reset
+  to crossing 0 it reports the busy lines and whether the phase is locked, so the busy filter
+  counts low samples from reset.
 * It reports every accepted response, return and reclaim write, and every record transfer.
 * At the last cycle of crossing ``q`` it calls ``tt_model_end_crossing``, then takes the command
   word of slot ``q+1``, the records closed so far, the free count and the entries ahead of a
   response accepted in ``q``.
 * Every completed APB access goes to the model. A write returns the expected ``pslverr_o``. A read
-  returns the expected data, or "not predicted" for live values (``STATUS``, ``IRQ_STATUS``,
-  ``XNUM``, occupancies, free and allocated counts) and for reads that may show either copy (a
-  snapshot counter in crossings ``s`` to ``s+3``, a luminosity bin in ``s`` to ``s+3``, rate flags
-  at a window end), or ``pslverr_o``.
+  returns the expected data for the cycle in which it completes, or ``pslverr_o``. The live
+  registers (``STATUS``, ``IRQ_STATUS``, ``XNUM``, ``XID``, ``FREE_COUNT``,
+  ``ALLOCATED_COUNT``, ``RESP_OCCUPANCY`` and ``OCCUPANCY``) follow the interface specification,
+  section "Live registers".
+* Some reads may return either of two values, and for them the model keeps its either-copy rule.
+  A snapshot counter in crossings ``s`` to ``s+3``, a luminosity bin in ``s`` to
+  ``s+3`` and the rate flags at a window end are not compared at all. The ``STATUS`` busy bits are
+  left out of the comparison from crossing ``s+4`` of their raise up to the bound of that section
+  (64 crossings for a swap or snapshot, 1,024 for a luminosity swap), while every other bit of the
+  same read is compared.
+* In every cycle the model gives the level of ``irq_o``, registered from the ``IRQ_STATUS`` and
+  ``IRQ_ENABLE`` values of the cycle before.
 
 The model also counts stimulus that the block should have refused (a third return in a crossing,
 a response before crossing 1024), and the testbench fails on any such count.
@@ -72,7 +82,9 @@ Against the model:
 * the command word at phase 0 of every crossing from crossing 4, with ``cmd_valid_o`` low in
   every other cycle;
 * every record transfer, in stream order;
-* every APB read the model predicts, and ``pslverr_o`` of every access;
+* every APB read other than the either-copy cases above, including the live registers at the
+  cycle of the read, and ``pslverr_o`` of every access;
+* ``irq_o`` in every cycle after reset, and low during reset;
 * ``FREE_COUNT`` at quiet points, where all partitions are held busy and the streams have drained.
 
 From the specification, by the testbench alone:
@@ -285,11 +297,17 @@ Known weaknesses
 * The testbench checks the issued mask against the filtered busy lines, but it does not derive
   the issued mask itself: that the mask equals the entry mask less the busy partitions comes from
   the model.
-* ``STATUS`` busy bits are only checked low before the first raise, because the length of a bank
-  copy, snapshot copy or scrub is not specified. Pending bits are not checked in the crossing
-  before and after a raise.
-* ``irq_o`` is checked at ``IRQ_STATUS`` reads, in the ``irq`` and ``rates`` cases and whenever
-  ``IRQ_ENABLE`` is zero. A fault that sets a bit between two reads is not timed.
+* The ``STATUS`` busy bits are compared with the model in crossings ``s`` to ``s+3`` and from the
+  bound on, but not in between, because the length of a bank copy, snapshot copy or scrub is the
+  implementation's. The testbench's own ``STATUS`` checks keep one crossing of margin around a
+  raise.
+* The cycle timing of the live registers and of ``irq_o`` is compared with the model alone, and the
+  model self-test derives its expected values from the same reading of the interface
+  specification, section "Live registers". A rule misread there would not be caught by a second
+  implementation.
+* Only ``live_reads`` reads the live registers at random cycles, together with random clears of
+  ``IRQ_STATUS`` and random ``IRQ_ENABLE`` values. The other tests read them at the points their
+  sequences choose.
 * ``NOFIRE`` and ``HOT_THRESHOLD`` only show at a rate window end, so they are taken through a
   swap in ``rates`` only, on the default and small builds.
 * The hot and stuck sticky bits are checked at two window ends of one test. Every other fault is

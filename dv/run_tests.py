@@ -48,6 +48,12 @@ TESTS = [
     ("minbias", ["default", "small"], [1], 300),
     ("shadow", ["default", "small"], [1], 400),
     ("swaps", ["default", "small"], [1], 400),
+    ("meet", ["default", "small"], [1], 300),
+    ("limits", ["default", "small"], [1], 400),
+    ("nofire_readback", ["default", "small"], [1], 300),
+    ("age_wrap", ["default", "small"], [1], 400),
+    ("busy_reset", ["default", "small"], [1, 2, 3], 400),
+    ("live_reads", ["default", "small"], [1, 2], 400),
 ]
 
 LONG_TESTS = [

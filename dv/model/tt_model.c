@@ -23,6 +23,9 @@
 #define RECORD_RING 1024
 #define EVENT_LIMIT 256
 #define COUNT48 0xFFFFFFFFFFFFull
+#define SWAP_BUSY_LIMIT 64
+#define SNAP_BUSY_LIMIT 64
+#define LUMI_BUSY_LIMIT 1024
 
 typedef uint64_t word_t[WORD_LIMBS];
 
@@ -192,6 +195,8 @@ static struct {
   uint32_t channel_mask;
 
   int64_t q;
+  int phase; /* of the cycle being reported, -1 before the lock */
+  int started; /* crossing 0 reached */
 
   config_t pool[CFG_POOL];
   config_t shadow;
@@ -284,6 +289,7 @@ static struct {
   int resp_ahead;
 
   /* history queue */
+  uint64_t entered;
   record_t queue[HIST_DEPTH * 4];
   int queue_head;
   int queue_count;
@@ -300,6 +306,14 @@ static struct {
 
   /* registers */
   uint32_t irq_enable;
+  uint32_t irq_status;
+  uint32_t irq_next;  /* events of the previous crossing */
+  uint32_t irq_fresh; /* set at phase 0 of the current crossing */
+  int irq_level; /* OR of status AND enable at the start of this cycle */
+  int irq_out;   /* level of irq_o in this cycle */
+  int lumi_status; /* active table as STATUS shows it */
+  int64_t swap_raised;
+  uint32_t read_care;
   request_t request[REQUESTS];
   uint32_t evt_reset_value;
   uint32_t xid_load_value;
@@ -420,6 +434,8 @@ void tt_model_init(int n_channels, int n_classes, int n_tokens, int align_depth)
   m.free_count = m.n_tokens - 1;
 
   m.last_initiate = -1000000;
+  m.phase = -1;
+  m.swap_raised = -100;
   for (int i = 0; i < 2; i++) m.snapshots[i] = m.lumi_swaps[i] = -100;
   m.resp_ahead = -1;
 }
@@ -439,8 +455,29 @@ void tt_model_frame(int channel, long long frame44) {
   m.frame_count++;
 }
 
+/* irq_o is registered, so it shows the level taken at the start of the previous cycle. */
+static void next_cycle(void) {
+  m.irq_out = m.irq_level;
+  m.irq_level = (m.irq_status & m.irq_enable) != 0;
+}
+
+/* Before crossing 0 the active BUSY_HOLD is its reset value 0, so only the low runs move. */
+void tt_model_early_cycle(int phase, int busy32) {
+  next_cycle();
+  m.phase = phase < -1 ? -1 : phase > 8 ? 8 : phase;
+  for (int p = 0; p < PARTITIONS; p++) {
+    if (((uint32_t)busy32 >> p) & 1u)
+      m.low_run[p] = 0;
+    else if (m.low_run[p] < 0xFFFFu)
+      m.low_run[p]++;
+  }
+}
+
 void tt_model_busy(int phase, int busy32) {
   if (phase < 0 || phase > 8) return;
+  next_cycle();
+  m.phase = phase;
+  m.started = 1;
   m.busy_sample[phase] = (uint32_t)busy32;
   for (int p = phase + 1; p < 9; p++) m.busy_sample[p] = (uint32_t)busy32;
   m.busy_last = (uint32_t)busy32;
@@ -734,6 +771,7 @@ static void issue_step(int64_t q) {
   m.stale[token] = 0;
   m.token_xid[token] = (uint16_t)mk->aligned;
   m.issue_time[token] = (uint16_t)((uint64_t)q >> 8);
+  m.entered++;
   m.slot_word = ((uint64_t)TT_CMD_INITIATE << 60) | ((uint64_t)s->daq << 56) |
                 ((uint64_t)s->mask << 24) | ((uint64_t)token << 12) | mk->aligned;
 
@@ -1001,6 +1039,41 @@ static void capture_input(void) { m.snap.input = m.live.input; }
 static void capture_decision(void) { m.snap.decision = m.live.decision; }
 static void capture_port(void) { m.snap.port = m.live.port; }
 
+/* STICKY FAULT BITS */
+static uint32_t any_step(const uint32_t *before, const uint32_t *after, int count, uint32_t bit) {
+  for (int i = 0; i < count; i++)
+    if (before[i] != after[i]) return bit;
+  return 0;
+}
+
+/* Bits of every counter that stepped between the two copies. */
+static uint32_t fault_bits(const counters_t *before, const counters_t *after) {
+  const fault_counters_t *f0 = &before->fault, *f1 = &after->fault;
+  const port_counters_t *p0 = &before->port, *p1 = &after->port;
+  const decision_counters_t *d0 = &before->decision, *d1 = &after->decision;
+  uint32_t bits = 0;
+  if (f0->timing_faults != f1->timing_faults) bits |= TT_IRQ_TIMING;
+  if (f0->late_requests != f1->late_requests) bits |= TT_IRQ_LATE_REQUEST;
+  bits |= any_step(f0->crc, f1->crc, MAX_CHANNELS, TT_IRQ_CRC_ERROR);
+  bits |= any_step(f0->slips, f1->slips, MAX_CHANNELS, TT_IRQ_SLIP);
+  bits |= any_step(f0->missing, f1->missing, MAX_CHANNELS, TT_IRQ_MISSING_FRAME);
+  bits |= any_step(f0->hot_events, f1->hot_events, MAX_CHANNELS, TT_IRQ_HOT_BIT);
+  bits |= any_step(f0->stuck_events, f1->stuck_events, MAX_CHANNELS, TT_IRQ_STUCK_BIT);
+  bits |= any_step(f0->glitches, f1->glitches, PARTITIONS, TT_IRQ_BUSY_GLITCH);
+  bits |= any_step(p0->ret_unknown, p1->ret_unknown, TT_RET_SOURCES, TT_IRQ_UNKNOWN_RETURN);
+  bits |= any_step(p0->ret_duplicate, p1->ret_duplicate, TT_RET_SOURCES, TT_IRQ_DUPLICATE_RETURN);
+  if (p0->resp_bad_cmd != p1->resp_bad_cmd || p0->resp_bad_token != p1->resp_bad_token)
+    bits |= TT_IRQ_INVALID_RESP;
+  if (p0->stale_found != p1->stale_found) bits |= TT_IRQ_STALE_TOKEN;
+  if (d0->veto_gap != d1->veto_gap || d0->veto_bucket[0] != d1->veto_bucket[0] ||
+      d0->veto_bucket[1] != d1->veto_bucket[1] || d0->veto_run != d1->veto_run ||
+      d0->veto_response != d1->veto_response)
+    bits |= TT_IRQ_DEADTIME_VETO;
+  if (d0->veto_token != d1->veto_token) bits |= TT_IRQ_TOKEN_VETO;
+  if (d0->veto_history != d1->veto_history) bits |= TT_IRQ_HISTORY_VETO;
+  return bits;
+}
+
 /* NEXT CROSSING MARKER */
 static void next_marker(int64_t next) {
   const marker_t *previous = &m.marker[ring(next - 1)];
@@ -1033,12 +1106,16 @@ static void next_marker(int64_t next) {
   if (mk->lumi_swap) {
     m.lumi_swaps[1] = m.lumi_swaps[0];
     m.lumi_swaps[0] = next;
+    m.lumi_status ^= 1;
   }
+  if (mk->swap) m.swap_raised = next;
 }
 
 /* CROSSING */
 void tt_model_end_crossing(void) {
   int64_t q = m.q;
+  static counters_t before;
+  before = m.live;
 
   /* fault counters of crossings before q */
   if (m.marker[ring(q)].snap) capture_fault();
@@ -1100,8 +1177,14 @@ void tt_model_end_crossing(void) {
   memcpy(m.sw_mask_view, m.sw_mask, sizeof(word_t));
   memcpy(m.auto_mask_view, m.auto_mask, sizeof(word_t));
 
+  /* sticky bits of the events of crossing q, visible from phase 0 of q+2 */
+  m.irq_fresh = m.irq_next;
+  m.irq_status |= m.irq_fresh;
+  m.irq_next = fault_bits(&before, &m.live);
+
   next_marker(q + 1);
   m.q = q + 1;
+  m.phase = 0;
 }
 
 /* RESULTS */
@@ -1140,10 +1223,14 @@ int tt_model_aligned_xid(int crossing) {
 
 int tt_model_protocol_errors(void) { return m.protocol_errors; }
 
+int tt_model_read_care(void) { return (int)m.read_care; }
+
+int tt_model_irq(void) { return m.irq_out; }
+
 /* REGISTER MAP */
 enum access { UNMAPPED, RW, RO, WO, W1C, RC };
 
-enum predict { EXACT, LIVE, SNAPSHOT, WINDOW_FLAGS, LUMI };
+enum predict { EXACT, SNAPSHOT, WINDOW_FLAGS, LUMI };
 
 typedef struct {
   enum access access;
@@ -1202,6 +1289,32 @@ static uint32_t *cfg_field(uint32_t addr, uint32_t *field_mask) {
   }
 }
 
+/* A busy bit is set in crossings s to s+3 of its raise and clear from s+limit on. In between
+   it is not compared. */
+static void busy_bit(uint32_t *value, int64_t raised, int64_t limit, uint32_t bit) {
+  if (raised < 0 || m.q < raised) return;
+  if (m.q < raised + 4)
+    *value |= bit;
+  else if (m.q < raised + limit)
+    m.read_care &= ~bit;
+}
+
+static uint32_t status_value(void) {
+  uint32_t value = 0;
+  if (m.started || m.phase >= 1) value |= TT_STATUS_LOCKED;
+  if (m.q >= INIT_XINGS) value |= TT_STATUS_RUNNING;
+  if (m.request[REQ_SWAP].armed) value |= TT_STATUS_SWAP_PENDING;
+  if (m.request[REQ_SNAP].armed) value |= TT_STATUS_SNAP_PENDING;
+  if (m.request[REQ_LUMI_SWAP].armed) value |= TT_STATUS_LUMI_SWAP_PENDING;
+  if (m.request[REQ_PTR_RESET].armed) value |= TT_STATUS_PTR_RESET_PENDING;
+  if (m.request[REQ_XID_LOAD].armed) value |= TT_STATUS_XID_LOAD_PENDING;
+  busy_bit(&value, m.swap_raised, SWAP_BUSY_LIMIT, TT_STATUS_SWAP_BUSY);
+  busy_bit(&value, m.snapshots[0], SNAP_BUSY_LIMIT, TT_STATUS_SNAP_BUSY);
+  busy_bit(&value, m.lumi_swaps[0], LUMI_BUSY_LIMIT, TT_STATUS_LUMI_BUSY);
+  if (m.lumi_status) value |= TT_STATUS_LUMI_TABLE;
+  return value;
+}
+
 static regread_t decode_regs(uint32_t addr) {
   regread_t r = {RW, EXACT, 0, 0};
   const fault_counters_t *fault = &m.snap.fault;
@@ -1224,10 +1337,15 @@ static regread_t decode_regs(uint32_t addr) {
                 (log2 << TT_PARAMS_TOKENS_LOG2_SHIFT) | ((uint32_t)m.depth << TT_PARAMS_ALIGN_DEPTH_SHIFT);
       return r;
     }
-    case TT_STATUS:
-    case TT_XNUM:
-    case TT_XID: r.access = RO; r.predict = LIVE; return r;
-    case TT_IRQ_STATUS: r.access = W1C; r.predict = LIVE; return r;
+    case TT_STATUS: r.access = RO; r.value = status_value(); return r;
+    case TT_XNUM: r.access = RO; r.value = m.started ? (uint32_t)m.q : 0; return r;
+    case TT_XID: {
+      const marker_t *mk = &m.marker[ring(m.q)];
+      r.access = RO;
+      r.value = m.started ? (mk->event << TT_XID_EVENT_SHIFT) | mk->local : 0;
+      return r;
+    }
+    case TT_IRQ_STATUS: r.access = W1C; r.value = m.irq_status; return r;
     case TT_IRQ_ENABLE: r.value = m.irq_enable; return r;
     case TT_SWAP_AT: r.value = m.request[REQ_SWAP].value; return r;
     case TT_SNAP_AT: r.value = m.request[REQ_SNAP].value; return r;
@@ -1339,8 +1457,8 @@ static regread_t decode_token(uint32_t addr) {
       r.predict = EXACT;
       r.value = m.stale_count ? TT_STALE_VALID | m.stale_fifo[m.stale_head] : 0;
       return r;
-    case TT_FREE_COUNT:
-    case TT_ALLOCATED_COUNT: r.predict = LIVE; return r;
+    case TT_FREE_COUNT: r.predict = EXACT; r.value = (uint32_t)m.free_count; return r;
+    case TT_ALLOCATED_COUNT: r.predict = EXACT; r.value = (uint32_t)(m.n_tokens - m.free_count); return r;
     default: r.access = UNMAPPED; return r;
   }
 }
@@ -1377,14 +1495,17 @@ static regread_t decode_cmd(uint32_t addr) {
     case TT_VETO_RUN: r.value = d->veto_run; return r;
     case TT_VETO_RESPONSE: r.value = d->veto_response; return r;
     case TT_BUSY_SUPPRESSED: r.value = d->busy_suppressed; return r;
-    case TT_RESP_OCCUPANCY: r.predict = LIVE; return r;
+    case TT_RESP_OCCUPANCY: r.predict = EXACT; r.value = (uint32_t)m.fifo_count; return r;
     default: r.access = UNMAPPED; return r;
   }
 }
 
 static regread_t decode_history(uint32_t addr) {
-  regread_t r = {RO, LIVE, 0, 0};
-  if (addr == TT_HIST_OCCUPANCY) return r;
+  regread_t r = {RO, EXACT, 0, 0};
+  if (addr == TT_HIST_OCCUPANCY) {
+    r.value = (uint32_t)(m.entered - m.transferred);
+    return r;
+  }
   if (addr == TT_RECORDS_SENT) {
     r.predict = SNAPSHOT;
     r.value = m.snap.port.records_sent;
@@ -1436,7 +1557,6 @@ static int copying(const int64_t at[2], int64_t span) {
 static int settled(enum predict predict) {
   switch (predict) {
     case EXACT: return 1;
-    case LIVE: return 0;
     case SNAPSHOT: return !copying(m.snapshots, TT_SNAP_SETTLE_XINGS);
     case WINDOW_FLAGS: {
       int64_t position = (m.q - INIT_XINGS) & (RATE_WINDOW - 1);
@@ -1449,6 +1569,7 @@ static int settled(enum predict predict) {
 
 int tt_model_apb_read(int addr, int *data) {
   uint32_t address = (uint32_t)addr & 0xFFFFu;
+  m.read_care = 0xFFFFFFFFu;
   regread_t r = decode(address);
   int e;
   *data = 0;
@@ -1576,6 +1697,7 @@ int tt_model_apb_write_strobe(int addr, int data, int strobe) {
           ((m.shadow.interaction_mask & 0xFFFFFFFFull) | ((uint64_t)value << 32)) & m.class_mask;
       break;
     case TT_IRQ_ENABLE: m.irq_enable = value & TT_IRQ_ALL; break;
+    case TT_IRQ_STATUS: m.irq_status &= ~(value & ~(m.phase == 0 ? m.irq_fresh : 0u)); break;
     case TT_SWAP_AT: arm_request(REQ_SWAP, value); break;
     case TT_SNAP_AT: arm_request(REQ_SNAP, value); break;
     case TT_LUMI_SWAP_AT: arm_request(REQ_LUMI_SWAP, value); break;

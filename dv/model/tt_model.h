@@ -13,6 +13,9 @@ typedef uint32_t svBitVecVal;
 /* BUILD AND RESET */
 void tt_model_init(int n_channels, int n_classes, int n_tokens, int align_depth);
 
+/* CYCLES BEFORE CROSSING 0, phase -1 before the locking strobe */
+void tt_model_early_cycle(int phase, int busy32);
+
 /* EVENTS OF THE CURRENT PORT CROSSING, IN CYCLE ORDER */
 void tt_model_bad_strobe(void);
 void tt_model_frame(int channel, long long frame44);
@@ -22,13 +25,19 @@ void tt_model_response(long long tdata64);
 void tt_model_return(int source, int tdata32); /* 0 L1, 1 L2, 2 DAQ, 3 RECLAIM */
 void tt_model_record_taken(void);
 
-/* Completed APB accesses. A write returns the predicted pslverr. A read returns 1 with the
-   predicted data, 0 when the value is live or may still show either copy (snapshot, luminosity
-   swap, rate-monitor window end), and 2 when pslverr is expected.
+/* Completed APB accesses, reported after tt_model_busy or tt_model_early_cycle of their cycle.
+   A write returns the predicted pslverr. A read returns 1 with the predicted data, 0 when it may
+   still show either copy (snapshot, luminosity swap, rate-monitor window end), and 2 when
+   pslverr is expected. tt_model_read_care gives the bits of the last read that are compared
+   (STATUS busy bits are left out while a copy may still run).
    tt_model_apb_write is the strobe 0xF case of tt_model_apb_write_strobe. */
 int tt_model_apb_write(int addr, int data);
 int tt_model_apb_write_strobe(int addr, int data, int strobe);
 int tt_model_apb_read(int addr, int *data);
+int tt_model_read_care(void);
+
+/* Level of irq_o in the current cycle, registered from the previous one. */
+int tt_model_irq(void);
 
 void tt_model_end_crossing(void);
 

@@ -751,7 +751,7 @@ static void test_registers(void) {
   CHECK(tt_model_apb_write_strobe(TT_MIN_GAP, 5, 0x7) == 1, "partial strobe accepted");
   CHECK(read_ok(TT_MIN_GAP) == 0, "partial strobe wrote");
   CHECK(tt_model_apb_write(TT_ACTION_CMD(3), TT_CMD_ABORT) == 1, "illegal action entry accepted");
-  CHECK(tt_model_apb_read(TT_XNUM, &data) == 0, "XNUM predicted");
+  CHECK(tt_model_apb_read(TT_XNUM, &data) == 1 && data == 0, "XNUM before crossing 0");
   CHECK(read_ok(TT_ALIGN_LATENCY) == 4 && read_ok(TT_HOT_THRESHOLD) == 0x10000, "reset values");
 
   uint32_t mask[8] = {1, 2, 3, 4, 5, 6, 7, 8}, value[8] = {8, 7, 6, 5, 4, 3, 2, 1};
@@ -972,6 +972,152 @@ static void test_busy_reset(void) {
   snapshot_now();
   CHECK(read_ok(TT_GLITCHES(0)) == 1, "glitches %u", read_ok(TT_GLITCHES(0)));
   CHECK(slot_cmd(1104) == TT_CMD_IGNORE && slot_cmd(1124) == TT_CMD_IGNORE, "held busy line let the class fire");
+}
+
+/* LIVE REGISTERS */
+#define SWAP_BUSY_LIMIT 64
+
+/* One crossing with every phase reported, and a callback before the accesses of each phase. */
+static void phased_crossing(void (*at_phase)(int phase)) {
+  tt_model_lumi(0, 0);
+  send_frames();
+  for (int phase = 0; phase < 9; phase++) {
+    tt_model_busy(phase, (int)tb.busy);
+    if (at_phase) at_phase(phase);
+  }
+  tt_model_end_crossing();
+  tb.slot[(tb.now + 1) & 0xFFFF] = (uint64_t)tt_model_slot();
+  tb.now++;
+  tb.local = (tb.local + 1) & 0xFFFu;
+}
+
+static int irq_trace[9];
+
+static void bad_frame_at_phase(int phase) {
+  if (phase == 4) tt_model_frame(1, (long long)(make_frame(0x55, 0x123) ^ 0x4u));
+}
+
+/* The CRC bit is set at phase 0. A clear in that cycle loses, one at phase 1 wins, and irq_o
+   follows one cycle behind the register. The run-of-four vetoes keep the deadtime bit set. */
+static void clear_crc_at_phase(int phase) {
+  irq_trace[phase] = tt_model_irq();
+  if (phase == 0) {
+    CHECK(read_ok(TT_IRQ_STATUS) & TT_IRQ_CRC_ERROR, "CRC bit at phase 0");
+    write_ok(TT_IRQ_STATUS, TT_IRQ_CRC_ERROR);
+  }
+  if (phase == 1) {
+    CHECK(read_ok(TT_IRQ_STATUS) & TT_IRQ_CRC_ERROR, "clear in the cycle of the set won");
+    write_ok(TT_IRQ_STATUS, TT_IRQ_CRC_ERROR);
+  }
+  if (phase == 2) CHECK((read_ok(TT_IRQ_STATUS) & TT_IRQ_CRC_ERROR) == 0, "clear at phase 1 lost");
+}
+
+static void test_live(void) {
+  start(4, 16, 256, 4);
+  tb.drain = 0;
+
+  /* before the lock, the locking strobe cycle and the eight cycles after it */
+  tt_model_early_cycle(-1, 0);
+  CHECK(read_ok(TT_STATUS) == 0, "STATUS before the lock %08x", read_ok(TT_STATUS));
+  CHECK(read_ok(TT_XNUM) == 0 && read_ok(TT_XID) == 0, "XNUM and XID before crossing 0");
+  CHECK(read_ok(TT_FREE_COUNT) == 255 && read_ok(TT_ALLOCATED_COUNT) == 1, "counts after initialisation");
+  tt_model_early_cycle(0, 0);
+  CHECK(read_ok(TT_STATUS) == 0, "locked in the cycle of the locking strobe");
+  tt_model_early_cycle(1, 0);
+  CHECK(read_ok(TT_STATUS) == TT_STATUS_LOCKED, "not locked after the strobe");
+  for (int phase = 2; phase < 9; phase++) tt_model_early_cycle(phase, 0);
+  always_fire(3, 0xFF);
+  write_ok(TT_SWAP_AT, 10);
+
+  /* request pending up to crossing 9, busy from 10 */
+  run_to(5);
+  CHECK(read_ok(TT_XNUM) == 5 && read_ok(TT_XID) == ((5u << 16) | 5u), "XNUM and XID in crossing 5");
+  CHECK(read_ok(TT_STATUS) == (TT_STATUS_LOCKED | TT_STATUS_SWAP_PENDING), "pending %08x", read_ok(TT_STATUS));
+  run_to(9);
+  CHECK(read_ok(TT_STATUS) == (TT_STATUS_LOCKED | TT_STATUS_SWAP_PENDING), "pending in crossing 9");
+  run_to(10);
+  CHECK(read_ok(TT_STATUS) == (TT_STATUS_LOCKED | TT_STATUS_SWAP_BUSY), "busy at the raise %08x",
+        read_ok(TT_STATUS));
+  run_to(13);
+  CHECK(read_ok(TT_STATUS) == (TT_STATUS_LOCKED | TT_STATUS_SWAP_BUSY), "busy in crossing 13");
+  CHECK(tt_model_read_care() == -1, "busy bit left out in crossing 13");
+  run_to(14);
+  uint32_t status = read_ok(TT_STATUS);
+  CHECK((uint32_t)tt_model_read_care() == ~TT_STATUS_SWAP_BUSY && (status & ~TT_STATUS_SWAP_BUSY) == TT_STATUS_LOCKED,
+        "busy bit compared in crossing 14");
+  run_to(10 + SWAP_BUSY_LIMIT);
+  CHECK(read_ok(TT_STATUS) == TT_STATUS_LOCKED && tt_model_read_care() == -1, "busy at the limit");
+
+  /* nothing is counted or flagged in the start-up interval */
+  write_ok(TT_IRQ_ENABLE, TT_IRQ_ALL);
+  tt_model_frame(0, (long long)(make_frame(0x55, 0x123) ^ 0x1u));
+  crossing();
+  crossing();
+  CHECK(read_ok(TT_IRQ_STATUS) == 0 && tt_model_irq() == 0, "CRC bit in the start-up interval");
+
+  /* Slot 1028 is issued in crossing 1027, then 1029 and 1030. Slot 1031 is the fourth in a row. */
+  run_to(1023);
+  CHECK(read_ok(TT_STATUS) == TT_STATUS_LOCKED, "running in crossing 1023");
+  run_to(1024);
+  CHECK(read_ok(TT_STATUS) == (TT_STATUS_LOCKED | TT_STATUS_RUNNING), "running in crossing 1024");
+  run_to(1027);
+  CHECK(read_ok(TT_FREE_COUNT) == 255 && read_ok(TT_HIST_OCCUPANCY) == 0, "counts in crossing 1027");
+  static const uint32_t free_at[] = {254, 253, 252, 252, 251};
+  static const uint32_t queued_at[] = {1, 2, 3, 3, 4};
+  for (int i = 0; i < 5; i++) {
+    run_to(1028 + i);
+    CHECK(read_ok(TT_FREE_COUNT) == free_at[i] && read_ok(TT_ALLOCATED_COUNT) == 256 - free_at[i],
+          "crossing %d: free %u", 1028 + i, read_ok(TT_FREE_COUNT));
+    CHECK(read_ok(TT_HIST_OCCUPANCY) == queued_at[i], "crossing %d: queue %u", 1028 + i,
+          read_ok(TT_HIST_OCCUPANCY));
+  }
+
+  /* An Abort of token 2 accepted in 1035 is appended in 1036. Slots 1036 and 1037 are Initiates,
+     so the response rule vetoes 1038, and the Abort leaves in step 4 of 1037. */
+  run_to(1035);
+  tt_model_response((long long)(((uint64_t)TT_CMD_ABORT << 60) | (2u << 12) | aligned_of(1025)));
+  crossing();
+  CHECK(read_ok(TT_RESP_OCCUPANCY) == 0, "response counted before step 2");
+  crossing();
+  CHECK(read_ok(TT_RESP_OCCUPANCY) == 1, "response not counted in crossing 1037");
+  crossing();
+  CHECK(read_ok(TT_RESP_OCCUPANCY) == 0 && slot_cmd(1038) == TT_CMD_ABORT, "Abort in slot 1038");
+
+  /* bad CRC in crossing 1040, set at phase 0 of 1042, irq_o high from phase 1 */
+  run_to(1040);
+  write_ok(TT_IRQ_ENABLE, TT_IRQ_CRC_ERROR);
+  phased_crossing(bad_frame_at_phase);
+  CHECK((read_ok(TT_IRQ_STATUS) & TT_IRQ_CRC_ERROR) == 0, "CRC bit in crossing 1041");
+  crossing();
+  phased_crossing(clear_crc_at_phase);
+  CHECK(irq_trace[0] == 0 && irq_trace[1] == 1 && irq_trace[2] == 1 && irq_trace[3] == 0,
+        "irq_o %d%d%d%d in phases 0 to 3", irq_trace[0], irq_trace[1], irq_trace[2], irq_trace[3]);
+
+  /* late request in 1045 shows from 1047 on, and the deadtime bit of the run-of-four vetoes */
+  run_to(1045);
+  write_ok(TT_SNAP_AT, 5);
+  crossing();
+  CHECK((read_ok(TT_IRQ_STATUS) & TT_IRQ_LATE_REQUEST) == 0, "late bit in the crossing after the write");
+  crossing();
+  CHECK(read_ok(TT_IRQ_STATUS) == (TT_IRQ_LATE_REQUEST | TT_IRQ_DEADTIME_VETO), "IRQ_STATUS %08x",
+        read_ok(TT_IRQ_STATUS));
+}
+
+/* Low samples before crossing 0 count once a swap raises the hold. Partition 0 goes low ten
+   cycles before crossing 0, so with hold 65535 from crossing 2 it is busy while
+   10 + 9(m+1) < 65535, up to aligned crossing 7279. */
+static void test_busy_early(void) {
+  start(4, 16, 256, 4);
+  tt_model_early_cycle(-1, 0x1);
+  for (int cycle = 0; cycle < 10; cycle++) tt_model_early_cycle(cycle < 1 ? -1 : cycle - 1, 0);
+  set_class(0, NULL, NULL, 0x1, 1);
+  set_action(0, TT_CMD_INITIATE, 0, 0x2);
+  write_ok(TT_FACTOR(0), 1);
+  write_ok(TT_BUSY_HOLD, 0xFFFF);
+  write_ok(TT_SWAP_AT, 1);
+  run_to(7290);
+  CHECK(slot_cmd(7283) == TT_CMD_IGNORE && slot_cmd(7284) == TT_CMD_INITIATE,
+        "first Initiate of the early-released partition: slots %d %d", slot_cmd(7283), slot_cmd(7284));
 }
 
 /* SNAPSHOT TABLE */
@@ -1333,6 +1479,8 @@ int main(void) {
   test_prescale_zero();
   test_bucket();
   test_busy_reset();
+  test_live();
+  test_busy_early();
   test_snapshot_table();
   test_rate();
   test_register_edges();

@@ -138,6 +138,8 @@ module tt_tb;
   `include "tt_tb_tests_faults.svh"
   `include "tt_tb_tests_config.svh"
   `include "tt_tb_tests_veto.svh"
+  `include "tt_tb_tests_model.svh"
+  `include "tt_tb_tests_meet.svh"
 
   // ERRORS AND END OF TEST
   function automatic void fail(string message);
@@ -162,8 +164,10 @@ module tt_tb;
     $display("FIGURE deepest response backlog seen by the model: %0d entries ahead", deepest_ahead);
     $display("FIGURE token conservation checks (free + allocated = %0d): %0d, FREE_COUNT equal to the model: %0d",
              N_TOKENS, conservation_checks, free_count_checks);
-    $display("FIGURE APB reads predicted by the model: %0d of %0d, writes: %0d", apb_reads_predicted,
-             apb_reads, apb_writes);
+    $display("FIGURE APB reads predicted by the model: %0d of %0d (%0d of them live values, %0d that may show either copy not compared), writes: %0d",
+             apb_reads_predicted, apb_reads, apb_reads_live, apb_reads_either, apb_writes);
+    $display("FIGURE irq_o compared with the model in %0d cycles, high in %0d", irq_cycles,
+             irq_high_cycles);
     $display("FIGURE crossings run: %0d, Initiates seen: %0d, resets: %0d", q + 1, initiates_seen,
              reset_count);
     print_spec_figures();

@@ -103,7 +103,22 @@
   // APB
   longint apb_reads = 0;
   longint apb_reads_predicted = 0;
+  longint apb_reads_either = 0;  // may show either copy
+  longint apb_reads_live = 0;  // STATUS, IRQ_STATUS, XNUM, XID and the live counts
   longint apb_writes = 0;
+
+  // INTERRUPT LINE
+  longint irq_cycles = 0;
+  longint irq_high_cycles = 0;
+  bit     irq_mismatch = 1'b0;  // reported at the first cycle of each mismatch
+
+  function automatic bit live_register(logic [15:0] addr);
+    case (32'(addr))
+      REG_STATUS, REG_IRQ_STATUS, REG_XNUM, REG_XID, REG_FREE_COUNT, REG_ALLOCATED_COUNT,
+      REG_RESP_OCCUPANCY, REG_HIST_OCCUPANCY: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
 
   function automatic void scoreboard_reset();
     expected_slot_for = -1;
@@ -382,11 +397,16 @@
                        expect_err));
       end
       if (predicted == 1) begin
+        logic [31:0] care;
+        care = tt_model_read_care();
         apb_reads_predicted++;
-        if (prdata_o != model_data) begin
-          fail($sformatf("APB read 0x%04h in crossing %0d: expected %08h, seen %08h",
-                         request.addr, q, model_data, prdata_o));
+        if (live_register(request.addr)) apb_reads_live++;
+        if (((prdata_o ^ model_data) & care) != 0) begin
+          fail($sformatf("APB read 0x%04h in crossing %0d phase %0d: expected %08h (bits %08h compared), seen %08h",
+                         request.addr, q, phase, model_data, care, prdata_o));
         end
+      end else if (predicted == 0) begin
+        apb_reads_either++;
       end
       check_read_independent(request.addr, prdata_o);
     end
@@ -554,7 +574,7 @@
   // EVERY CYCLE, AT THE RISING EDGE
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      if (cmd_valid_o || m_axis_tt_tvalid_o || s_axis_resp_tready_o || ret_tready != 0) begin
+      if (cmd_valid_o || m_axis_tt_tvalid_o || s_axis_resp_tready_o || ret_tready != 0 || irq_o) begin
         fail("outputs active during reset");
       end
     end else begin
@@ -586,6 +606,18 @@
         end
         tt_model_busy(phase, int'(busy_i));
         if (phase == 0) tt_model_lumi(int'(lumi_i), int'(polarization_i));
+      end else begin
+        tt_model_early_cycle(locked ? phase : -1, int'(busy_i));
+      end
+
+      // interrupt line
+      irq_cycles++;
+      if (irq_o) irq_high_cycles++;
+      if (irq_o !== 1'(tt_model_irq())) begin
+        if (!irq_mismatch) fail($sformatf("irq_o is %b, the model expects %0d", irq_o, tt_model_irq()));
+        irq_mismatch = 1'b1;
+      end else begin
+        irq_mismatch = 1'b0;
       end
 
       // commands

@@ -9,6 +9,10 @@ package tt_tb_pkg;
     input int n_tokens,
     input int align_depth
   );
+  import "DPI-C" context function void tt_model_early_cycle(
+    input int phase,
+    input int busy32
+  );
   import "DPI-C" context function void tt_model_bad_strobe();
   import "DPI-C" context function void tt_model_frame(
     input int     channel,
@@ -41,6 +45,8 @@ package tt_tb_pkg;
     input  int addr,
     output int data
   );
+  import "DPI-C" context function int tt_model_read_care();
+  import "DPI-C" context function int tt_model_irq();
   import "DPI-C" context function void tt_model_end_crossing();
   import "DPI-C" context function longint tt_model_slot();
   import "DPI-C" context function int tt_model_record_pop(output bit [127:0] rec128);

@@ -1235,3 +1235,17 @@
       finish_requested = 1'b1;
     end
   end
+
+  initial begin
+    #1;
+    if (test_name == "busy_reset") begin
+      test_started = 1'b1;
+      test_busy_reset();
+      finish_requested = 1'b1;
+    end
+    if (test_name == "live_reads") begin
+      test_started = 1'b1;
+      test_live_reads();
+      finish_requested = 1'b1;
+    end
+  end
