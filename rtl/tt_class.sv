@@ -27,11 +27,12 @@ module tt_class
   localparam int unsigned LANE_BITS = $clog2(N_LANES);
   localparam int unsigned INDEX_BITS = ROW_BITS + LANE_BITS;
   localparam int unsigned REG_BITS = 32;
-  localparam logic [PHASE_BITS-1:0] LAST_PHASE = PHASE_BITS'(PHASES - 1);
-  localparam logic [PHASE_BITS-1:0] RESULT_PHASE = 4'd1;  // class result loads at its end
-  localparam logic [PHASE_BITS-1:0] STEP_PHASE = 4'd1;  // minimum-bias add
-  localparam logic [PHASE_BITS-1:0] DECIDE_PHASE = 4'd2;  // minimum-bias compare, mask update
-  localparam logic [PHASE_BITS-1:0] LAST_ROW_PHASE = PHASE_BITS'(ROWS);
+  localparam int unsigned PARTITION_BITS = $clog2(N_PARTITIONS);
+  localparam int unsigned LAST_PHASE = PHASES - 1;
+  localparam int unsigned RESULT_PHASE = 1;  // class result loads at its end
+  localparam int unsigned STEP_PHASE = 1;  // minimum-bias add
+  localparam int unsigned DECIDE_PHASE = 2;  // minimum-bias compare, mask update
+  localparam int unsigned LAST_ROW_PHASE = ROWS;
 
   // PAGE 2 OFFSETS
   localparam logic [11:0] OFFSET_STAGE_MASK = 12'h000;
@@ -43,56 +44,66 @@ module tt_class
   localparam logic [11:0] OFFSET_GLITCHES = 12'h100;
 
   // PHASE COPY
-  logic [PHASE_BITS-1:0] phase_q;
+  logic [    PHASES-1:0] at_phase;
+  logic [PHASE_BITS-1:0] phase;
   logic                  phase0;
   logic                  swap_now;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q <= '0;
-    end else begin
-      phase_q <= (phase_i == LAST_PHASE) ? '0 : phase_i + 1'b1;
-    end
-  end
+  tt_phase_copy u_phase (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .phase_i   (phase_i),
+      .at_phase_o(at_phase),
+      .phase_o   (phase)
+  );
 
-  assign phase0   = (phase_q == '0);
+  assign phase0   = at_phase[0];
   assign swap_now = phase0 && aligned_i.marker.swap;
 
   // INITIALISATION
-  logic                     init_done_q;
-  logic [RAM_ADDR_BITS-1:0] init_addr_q;
+  // The lanes are cleared by their own pass, and the unit answers once the glitch counters are
+  // cleared as well.
+  logic                     lanes_ready;
+  logic                     counts_ready;
+  logic                     init_done;
+  logic [RAM_ADDR_BITS-1:0] init_addr;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end else if (!init_done_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (init_addr_q == RAM_ADDR_BITS'(RAM_DEPTH - 1)) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
+  tt_init_count #(
+      .DEPTH(RAM_DEPTH)
+  ) u_init (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .addr_o(init_addr),
+      .done_o(lanes_ready)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done   = lanes_ready && counts_ready;
+  assign init_done_o = init_done;
 
   // BUSY FILTER
-  logic [N_PARTITIONS-1:0]                       filtered;
-  logic [N_PARTITIONS-1:0][FAULT_COUNT_BITS-1:0] glitch_count;
-  logic                                          glitch;
+  logic [    N_PARTITIONS-1:0] filtered;
+  logic                        glitch;
+  logic                        glitch_pending_q;
+  logic [  PARTITION_BITS-1:0] glitch_partition_q;
+  logic                        glitch_done;
+  logic [FAULT_COUNT_BITS-1:0] glitch_data;
 
   tt_class_busy u_busy (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .phase0_i      (phase0),
-      .swap_i        (swap_now),
-      .hold_i        (cfg_i.busy_hold),
-      .run_i         (aligned_i.marker.run),
-      .snap_i        (aligned_i.marker.snap),
-      .busy_i        (busy_i),
-      .filtered_o    (filtered),
-      .glitch_count_o(glitch_count),
-      .glitch_o      (glitch)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .at_phase_i      (at_phase),
+      .swap_i          (swap_now),
+      .hold_i          (cfg_i.busy_hold),
+      .run_i           (aligned_i.marker.run),
+      .snap_i          (aligned_i.marker.snap),
+      .busy_i          (busy_i),
+      .filtered_o      (filtered),
+      .read_i          (glitch_pending_q),
+      .read_partition_i(glitch_partition_q),
+      .read_done_o     (glitch_done),
+      .read_data_o     (glitch_data),
+      .glitch_o        (glitch),
+      .init_done_o     (counts_ready)
   );
 
   always_comb begin
@@ -140,7 +151,7 @@ module tt_class
       interaction_mask_q <= '0;
       minbias_factor_q   <= '0;
     end else begin
-      if (phase_q == DECIDE_PHASE && aligned_i.marker.swap) begin
+      if (at_phase[DECIDE_PHASE] && aligned_i.marker.swap) begin
         interaction_mask_q <= cfg_i.interaction_mask[N_CLASSES-1:0];
       end
       if (swap_now) begin
@@ -226,20 +237,20 @@ module tt_class
   logic [N_PARTITIONS-1:0]                    stage_idle_q;
   logic                                       stage_enable_q;
 
-  assign eval_read = init_done_q && (phase_q != '0) && (phase_q <= LAST_ROW_PHASE);
-  assign eval_row  = ROW_BITS'(phase_q - 1'b1);
+  assign eval_read = lanes_ready && (|at_phase[LAST_ROW_PHASE:1]);
+  assign eval_row  = ROW_BITS'(phase - 1'b1);
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
     logic eval_bank;
 
     assign eval_bank = active_bank_q[{eval_row, LANE_BITS'(lane)}];
     assign lane_sw[lane] = sw_go && sw_in_range && sw_lane_hot[lane];
-    assign lane_ce[lane] = !init_done_q || lane_sw[lane] || eval_read;
-    assign lane_we[lane] = !init_done_q || (lane_sw[lane] && sw_write_q);
+    assign lane_ce[lane] = !lanes_ready || lane_sw[lane] || eval_read;
+    assign lane_we[lane] = !lanes_ready || (lane_sw[lane] && sw_write_q);
 
     always_comb begin
-      if (!init_done_q) begin
-        lane_addr[lane] = init_addr_q;
+      if (!lanes_ready) begin
+        lane_addr[lane] = init_addr;
       end else if (lane_sw[lane]) begin
         lane_addr[lane] = {sw_row, sw_bank};
       end else begin
@@ -254,7 +265,7 @@ module tt_class
         .rst_ni        (rst_ni),
         .ram_ce_i      (lane_ce[lane]),
         .ram_we_i      (lane_we[lane]),
-        .clear_i       (!init_done_q),
+        .clear_i       (!lanes_ready),
         .ram_addr_i    (lane_addr[lane]),
         .stage_mask_i  (stage_mask_q),
         .stage_value_i (stage_value_q),
@@ -336,9 +347,9 @@ module tt_class
       minbias_count_q <= '0;
       minbias_step_q  <= '0;
       minbias_q       <= 1'b0;
-    end else if (phase_q == STEP_PHASE) begin
+    end else if (at_phase[STEP_PHASE]) begin
       minbias_step_q <= minbias_count_q + 1'b1;
-    end else if (phase_q == DECIDE_PHASE) begin
+    end else if (at_phase[DECIDE_PHASE]) begin
       minbias_q <= 1'b0;
       if (aligned_i.marker.run) begin
         if (minbias_factor_q == '0) begin
@@ -365,7 +376,7 @@ module tt_class
       res_marker_q     <= '0;
       res_busy_q       <= '0;
       res_chan_valid_q <= '0;
-    end else if (phase_q == LAST_PHASE) begin
+    end else if (at_phase[LAST_PHASE]) begin
       res_marker_q     <= aligned_i.marker;
       res_busy_q       <= busy_q;
       res_chan_valid_q <= aligned_i.chan_valid;
@@ -391,7 +402,7 @@ module tt_class
       input_match_q <= '0;
       interaction_q <= 1'b0;
       class_res_q   <= '0;
-    end else if (phase_q == RESULT_PHASE) begin
+    end else if (at_phase[RESULT_PHASE]) begin
       found_q       <= 1'b0;
       winner_q      <= '0;
       input_match_q <= '0;
@@ -419,7 +430,7 @@ module tt_class
   logic                 hit_row_write;
   logic                 hit_row_read;
   logic                 hit_glitch;
-  logic                 row_read_request;
+  logic                 deferred;
   logic [          2:0] word_index;
   logic [          4:0] partition;
   logic [WORD_BITS-1:0] stage_mask_d;
@@ -441,9 +452,9 @@ module tt_class
 
   // A requester that registers the answer may still show valid in the cycle after ready, so
   // that cycle is skipped as well.
-  assign bus_take = bus_req_i.valid && init_done_q && !rsp_q.ready && !answered_q &&
-                    !sw_pending_q && !sw_capture_q;
-  assign row_read_request = bus_take && bus_req_i.write && hit_row_read;
+  assign bus_take = bus_req_i.valid && init_done && !rsp_q.ready && !answered_q &&
+                    !sw_pending_q && !sw_capture_q && !glitch_pending_q;
+  assign deferred = bus_req_i.write ? hit_row_read : hit_glitch;
 
   always_comb begin
     stage_mask_d  = stage_mask_q;
@@ -468,8 +479,6 @@ module tt_class
       rdata = stage_idle_q;
     end else if (hit_enable) begin
       rdata = REG_BITS'(stage_enable_q);
-    end else if (hit_glitch) begin
-      rdata = glitch_count[partition];
     end
   end
 
@@ -534,6 +543,20 @@ module tt_class
     end
   end
 
+  // GLITCHES READS
+  // A snapshot counter is read from the counter RAM in a cycle the glitch update leaves free.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      glitch_pending_q   <= 1'b0;
+      glitch_partition_q <= '0;
+    end else if (glitch_done) begin
+      glitch_pending_q <= 1'b0;
+    end else if (bus_take && !bus_req_i.write && hit_glitch) begin
+      glitch_pending_q   <= 1'b1;
+      glitch_partition_q <= partition;
+    end
+  end
+
   // ANSWER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -542,12 +565,15 @@ module tt_class
     end else begin
       answered_q <= rsp_q.ready;
       rsp_q      <= '0;
-      if (bus_take && !row_read_request) begin
+      if (bus_take && !deferred) begin
         rsp_q.ready <= 1'b1;
         rsp_q.err   <= err;
         rsp_q.rdata <= bus_req_i.write ? '0 : rdata;
       end else if (sw_capture_q) begin
         rsp_q.ready <= 1'b1;
+      end else if (glitch_done) begin
+        rsp_q.ready <= 1'b1;
+        rsp_q.rdata <= glitch_data;
       end
     end
   end
@@ -556,21 +582,23 @@ module tt_class
 
   // ASSERTIONS
   // verilog_format: off
-  `TT_ASSERT(phase_tracks, aligned_i.marker.valid |-> (phase_q == phase_i))
+  `TT_ASSERT(phase_tracks, aligned_i.marker.valid |-> (phase == phase_i))
   `TT_ASSERT(bus_page, bus_req_i.valid |-> (bus_req_i.addr[15:12] == PAGE_CLASS))
   `TT_ASSERT(bus_held, (bus_req_i.valid && !bus_rsp_o.ready && !answered_q) |=>
                        (bus_req_i.valid && $stable(bus_req_i)))
   `TT_ASSERT(ready_pulse, bus_rsp_o.ready |=> !bus_rsp_o.ready)
   `TT_ASSERT(ready_for_request, bus_rsp_o.ready |-> $past(bus_req_i.valid))
-  `TT_ASSERT(no_answer_in_init, !init_done_q |-> !bus_rsp_o.ready)
-  `TT_ASSERT(init_done_stays, init_done_q |=> init_done_q)
-  `TT_ASSERT(init_before_run, aligned_i.marker.run |-> init_done_q)
+  `TT_ASSERT(no_answer_in_init, !init_done |-> !bus_rsp_o.ready)
+  `TT_ASSERT(init_done_stays, init_done |=> init_done)
+  `TT_ASSERT(init_before_run, aligned_i.marker.run |-> init_done)
+  `TT_ASSERT(one_deferred_access, !(glitch_pending_q && (sw_pending_q || sw_capture_q)))
+  `TT_ASSERT(glitch_answer_alone, glitch_done |-> (glitch_pending_q && !sw_capture_q))
   `TT_ASSERT(software_in_own_slot, sw_go |-> (phase0 || !aligned_i.marker.valid))
   `TT_ASSERT(one_software_lane, $onehot0(lane_sw))
   `TT_ASSERT(staging_held, (sw_pending_q && sw_write_q) |=>
                            $stable({stage_mask_q, stage_value_q, stage_idle_q, stage_enable_q}))
   `TT_ASSERT(match_row_range, match_valid_q |-> (32'(match_row_q) < ROWS))
-  `TT_ASSERT(result_holds, (aligned_i.marker.valid && phase_q != RESULT_PHASE) |=>
+  `TT_ASSERT(result_holds, (aligned_i.marker.valid && !at_phase[RESULT_PHASE]) |=>
                            $stable(class_res_o))
   `TT_ASSERT(winner_runs, class_res_o.winner_valid |-> class_res_o.marker.run)
   `TT_ASSERT(winner_range, class_res_o.winner_valid |-> (32'(class_res_o.winner) < N_CLASSES))
@@ -593,5 +621,8 @@ module tt_class
   `TT_COVER(row_written, sw_go && sw_write_q)
   `TT_COVER(row_read, sw_capture_q)
   `TT_COVER(swap_applied, swap_now)
+  // The class table has no bank copy after a swap. The flip of its dirty rows takes the software
+  // slot of the swap crossing, and a row request pending then waits for the next slot.
+  `TT_COVER(access_waits_copy, sw_pending_q && !rsp_q.ready && swap_now)
 
 endmodule

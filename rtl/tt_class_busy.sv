@@ -1,25 +1,40 @@
-// Busy line filter with per-partition glitch counters.
+// Busy line filter with per-partition glitch counters kept in a RAM.
 
 module tt_class_busy
   import tt_pkg::*;
-(
-    input logic clk_i,
-    input logic rst_ni,
-    input logic phase0_i,  // first cycle of a port crossing
-    input logic swap_i,  // new hold applies from this cycle
-    input logic [HOLD_BITS-1:0] hold_i,
-    input logic run_i,  // crossing that just ended runs
-    input logic snap_i,
-    input logic [N_PARTITIONS-1:0] busy_i,
-    output logic [N_PARTITIONS-1:0] filtered_o,
-    output logic [N_PARTITIONS-1:0][FAULT_COUNT_BITS-1:0] glitch_count_o,
-    output logic glitch_o
+#(
+    localparam int unsigned PARTITION_BITS = $clog2(N_PARTITIONS)
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic [          PHASES-1:0] at_phase_i,
+    input  logic                        swap_i,            // new hold applies now
+    input  logic [       HOLD_BITS-1:0] hold_i,
+    input  logic                        run_i,             // crossing that just ended runs
+    input  logic                        snap_i,
+    input  logic [    N_PARTITIONS-1:0] busy_i,
+    output logic [    N_PARTITIONS-1:0] filtered_o,
+    // snapshot reads
+    input  logic                        read_i,            // held until read_done_o
+    input  logic [  PARTITION_BITS-1:0] read_partition_i,
+    output logic                        read_done_o,
+    output logic [FAULT_COUNT_BITS-1:0] read_data_o,
+    output logic                        glitch_o,
+    output logic                        init_done_o
 );
 
   `include "tt_assert.svh"
 
   localparam int unsigned ACC_BITS = 3;  // at most five glitches in nine samples
   localparam logic [HOLD_BITS-1:0] LOW_LIMIT = '1;
+  localparam int unsigned PER_ROW = 8;  // partitions per counter RAM row
+  localparam int unsigned LANE_BITS = $clog2(PER_ROW);
+  localparam int unsigned COUNT_ROWS = N_PARTITIONS / PER_ROW;
+  localparam int unsigned ROW_BITS = $clog2(COUNT_ROWS);
+
+  logic phase0;
+
+  assign phase0 = at_phase_i[0];
 
   // HOLD SETTING
   logic [HOLD_BITS-1:0] hold_q;
@@ -91,7 +106,7 @@ module tt_class_busy
           low_count_q[line] <= low_count_q[line] + 1'b1;
         end
         filtered_q[line] <= busy_i[line] || below_less;
-        acc_q[line] <= (phase0_i ? '0 : acc_q[line]) + ACC_BITS'(glitch[line]);
+        acc_q[line] <= (phase0 ? '0 : acc_q[line]) + ACC_BITS'(glitch[line]);
       end
     end
 
@@ -101,35 +116,135 @@ module tt_class_busy
   assign filtered_o = filtered_q;
 
   // GLITCH COUNTERS
-  // Each crossing's glitches are added at the next phase 0, when its run and snapshot flags
-  // arrive, and the snapshot takes the counters before that add.
-  logic [N_PARTITIONS-1:0][FAULT_COUNT_BITS-1:0] count_q;
-  logic [N_PARTITIONS-1:0][FAULT_COUNT_BITS-1:0] snap_q;
-  logic                                          glitch_q;
+  // Row r of the counter RAM holds the counters of partitions 8r to 8r+7 and their snapshot
+  // copies. The glitches of a crossing are taken at the next phase 0, when its run and snapshot
+  // flags arrive, and each row is read in phase 2r+1 and written back in phase 2r+2. The write
+  // stores the count before the add as the snapshot, so the copy is atomic per row and complete
+  // within the crossing. Phase 0 is left to snapshot reads.
+  typedef struct packed {
+    logic [PER_ROW-1:0][FAULT_COUNT_BITS-1:0] snap;
+    logic [PER_ROW-1:0][FAULT_COUNT_BITS-1:0] count;
+  } count_row_t;
+
+  logic [N_PARTITIONS-1:0][ACC_BITS-1:0] pending_q;  // glitches of the crossing being added
+  logic                                  pending_run_q;
+  logic                                  pending_snap_q;
+  logic                                  update_q;
+  logic                                  glitch_q;
+  logic                                  init_done;
+  logic [    ROW_BITS-1:0]               init_addr;
+
+  tt_init_count #(
+      .DEPTH(COUNT_ROWS)
+  ) u_init (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .addr_o(init_addr),
+      .done_o(init_done)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q  <= '0;
-      snap_q   <= '0;
-      glitch_q <= 1'b0;
+      pending_q      <= '0;
+      pending_run_q  <= 1'b0;
+      pending_snap_q <= 1'b0;
+      update_q       <= 1'b0;
+      glitch_q       <= 1'b0;
     end else begin
       glitch_q <= 1'b0;
-      if (phase0_i) begin
-        if (snap_i) begin
-          snap_q <= count_q;
-        end
-        if (run_i) begin
-          for (int unsigned p = 0; p < N_PARTITIONS; p++) begin
-            count_q[p] <= count_q[p] + FAULT_COUNT_BITS'(acc_q[p]);
-          end
-          glitch_q <= |acc_q;
-        end
+      if (phase0) begin
+        pending_q      <= acc_q;
+        pending_run_q  <= run_i;
+        pending_snap_q <= snap_i;
+        update_q       <= init_done && (run_i || snap_i);
+        glitch_q       <= run_i && (|acc_q);
       end
     end
   end
 
-  assign glitch_count_o = snap_q;
-  assign glitch_o       = glitch_q;
+  // COUNTER RAM SCHEDULE
+  logic                                     update_read;
+  logic                                     update_write;
+  logic       [ ROW_BITS-1:0]               update_row;
+  logic                                     sw_read;
+  logic                                     sw_capture_q;
+  logic       [LANE_BITS-1:0]               sw_lane_q;
+  logic                                     ram_ce;
+  logic                                     ram_we;
+  logic       [ ROW_BITS-1:0]               ram_addr;
+  count_row_t                               ram_wdata;
+  count_row_t                               ram_rdata;
+  count_row_t                               updated;
+  logic       [  PER_ROW-1:0][ACC_BITS-1:0] row_pending;
+
+  always_comb begin
+    update_read  = 1'b0;
+    update_write = 1'b0;
+    update_row   = '0;
+    for (int unsigned r = 0; r < COUNT_ROWS; r++) begin
+      if (at_phase_i[2*r+1]) begin
+        update_read = update_q;
+        update_row  = ROW_BITS'(r);
+      end
+      if (at_phase_i[2*r+2]) begin
+        update_write = update_q;
+        update_row   = ROW_BITS'(r);
+      end
+    end
+  end
+
+  assign sw_read = read_i && init_done && !sw_capture_q && !update_read && !update_write;
+
+  assign row_pending = pending_q[{update_row, LANE_BITS'(0)}+:PER_ROW];
+
+  always_comb begin
+    updated = ram_rdata;
+    for (int unsigned i = 0; i < PER_ROW; i++) begin
+      if (pending_run_q) begin
+        updated.count[i] = ram_rdata.count[i] + FAULT_COUNT_BITS'(row_pending[i]);
+      end
+      if (pending_snap_q) begin
+        updated.snap[i] = ram_rdata.count[i];
+      end
+    end
+  end
+
+  assign ram_ce = !init_done || update_read || update_write || sw_read;
+  assign ram_we = !init_done || update_write;
+  assign ram_addr  = !init_done ? init_addr :
+                     sw_read ? read_partition_i[LANE_BITS+:ROW_BITS] : update_row;
+  assign ram_wdata = init_done ? updated : '0;
+
+  tt_ram_sp #(
+      .DEPTH       (COUNT_ROWS),
+      .WIDTH       ($bits(count_row_t)),
+      .FORCE_MACROS(1'b1),
+      .READ_HOLD   (1'b0)
+  ) u_counts (
+      .clk_i  (clk_i),
+      .ce_i   (ram_ce),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sw_capture_q <= 1'b0;
+      sw_lane_q    <= '0;
+    end else begin
+      sw_capture_q <= sw_read;
+      if (sw_read) begin
+        sw_lane_q <= read_partition_i[LANE_BITS-1:0];
+      end
+    end
+  end
+
+  assign read_done_o = sw_capture_q;
+  assign read_data_o = ram_rdata.snap[sw_lane_q];
+  assign glitch_o    = glitch_q;
+  assign init_done_o = init_done;
 
   // ASSERTIONS
   for (genvar line = 0; line < N_PARTITIONS; line++) begin : g_check
@@ -138,6 +253,13 @@ module tt_class_busy
   end
   `TT_ASSERT(pass_through, !hold_set |=> (filtered_q == $past(busy_i)))
   `TT_ASSERT(glitch_pulse, glitch_q |=> !glitch_q)
+  `TT_ASSERT(write_after_read, update_write |-> $past(update_read))
+  `TT_ASSERT(update_after_init, update_q |-> init_done)
+  `TT_ASSERT(read_held, (read_i && !read_done_o) |=> read_i)
+  `TT_ASSERT(read_stable, (read_i && !read_done_o) |=> $stable(read_partition_i))
+  `TT_ASSERT(done_pulse, read_done_o |=> !read_done_o)
+  `TT_ASSERT_KNOWN(read_data_known, read_done_o ? read_data_o : '0)
   `TT_COVER(glitch_counted, glitch_q)
+  `TT_COVER(read_after_update, sw_read && at_phase_i[0] && update_q)
 
 endmodule

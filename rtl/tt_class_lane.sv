@@ -53,9 +53,13 @@ module tt_class_lane
     end
   end
 
+  // The rows stay in macros at every size to keep the unit small. Read data is used only in the
+  // cycle after its read, so the wrapper needs no read hold.
   tt_ram_sp #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(row_t))
+      .DEPTH       (DEPTH),
+      .WIDTH       ($bits(row_t)),
+      .FORCE_MACROS(1'b1),
+      .READ_HOLD   (1'b0)
   ) u_ram (
       .clk_i  (clk_i),
       .ce_i   (ram_ce_i),

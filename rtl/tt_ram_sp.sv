@@ -3,6 +3,8 @@
 module tt_ram_sp #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
+    parameter bit FORCE_MACROS = 1'b0,  // tile arrays of any size when macros are used
+    parameter bit READ_HOLD = 1'b1,  // read data stays until the next read
     localparam int unsigned ADDR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                 clk_i,
@@ -18,8 +20,8 @@ module tt_ram_sp #(
   localparam int unsigned BITS = DEPTH * WIDTH;
 
   // MACRO SELECTION
-  // Arrays up to 4,096 bits stay in flops. Larger ones are tiled from one ASAP7 fakeram kind,
-  // chosen by depth, when TT_RAM_MACROS is defined (synthesis).
+  // Arrays up to 4,096 bits stay in flops unless FORCE_MACROS is set. Larger ones are tiled from
+  // one ASAP7 fakeram kind, chosen by depth, when TT_RAM_MACROS is defined (synthesis).
   localparam int unsigned KIND_FLOPS = 0;
   localparam int unsigned KIND_64X256 = 1;
   localparam int unsigned KIND_256X64 = 2;
@@ -30,7 +32,7 @@ module tt_ram_sp #(
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
-  localparam int unsigned KIND = (!USE_MACROS || BITS <= 4096) ? KIND_FLOPS :
+  localparam int unsigned KIND = (!USE_MACROS || (BITS <= 4096 && !FORCE_MACROS)) ? KIND_FLOPS :
                                  (DEPTH <= 64) ? KIND_64X256 :
                                  (DEPTH <= 256) ? KIND_256X64 : KIND_2048X39;
 
@@ -67,8 +69,6 @@ module tt_ram_sp #(
     logic [   SELECT_BITS-1:0] select;
     logic [TILE_ADDR_BITS-1:0] tile_addr;
     logic [   SELECT_BITS-1:0] select_q;
-    logic                      read_q;
-    logic [         WIDTH-1:0] held_q;
     logic [         WIDTH-1:0] tile_rdata[TILES_DEEP];
 
     if (TILES_DEEP > 1) begin : g_select
@@ -121,18 +121,29 @@ module tt_ram_sp #(
 
     // READ HOLD
     // The macros may change rd_out on write cycles, so the wrapper keeps the last read value
-    // itself and shows the macro output only in the cycle after a read.
+    // itself and shows the macro output only in the cycle after a read. Without READ_HOLD the
+    // read data is valid in that cycle alone.
     always_ff @(posedge clk_i) begin
-      read_q <= ce_i && !we_i;
       if (ce_i && !we_i) begin
         select_q <= select;
       end
-      if (read_q) begin
-        held_q <= tile_rdata[select_q];
-      end
     end
 
-    assign rdata_o = read_q ? tile_rdata[select_q] : held_q;
+    if (READ_HOLD) begin : g_hold
+      logic             read_q;
+      logic [WIDTH-1:0] held_q;
+
+      always_ff @(posedge clk_i) begin
+        read_q <= ce_i && !we_i;
+        if (read_q) begin
+          held_q <= tile_rdata[select_q];
+        end
+      end
+
+      assign rdata_o = read_q ? tile_rdata[select_q] : held_q;
+    end else begin : g_no_hold
+      assign rdata_o = tile_rdata[select_q];
+    end
 
   end
 
