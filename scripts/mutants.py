@@ -107,15 +107,19 @@ def read_table():
 
 def draw(args):
     rows = read_table()
+    # Rows follow their text as lines move, and removed rows keep their ids in the resolutions.
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    taken |= {(row["file"], row["old"]) for row in rows}
+    pool = [c for c in candidates()
+            if (c[0], str(c[1])) not in taken and (c[0], c[4].strip()) not in taken]
     keyed = {f"{c[0]}:{c[1]}": c for c in pool}
     half = args.count // 2
     picks = []
     for cls, count in (("control", half), ("data", args.count - half)):
         keys = [k for k, c in keyed.items() if c[2] == cls]
         picks += shuf(keys, count, f"{args.seed}-{cls}")
-    next_id = len(rows) + 1
+    used = [row["id"] for row in rows] + list(read_resolutions())
+    next_id = max([int(name[1:]) for name in used] + [0]) + 1
     for key in picks:
         path, number, cls, kind, old, new = keyed[key]
         rows.append({"id": f"M{next_id:02d}", "unit": unit_of(path), "file": path,

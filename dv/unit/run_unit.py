@@ -37,6 +37,7 @@ TESTS = [
     ("token", "double", [1], 300),
     ("token", "race", [1], 300),
     ("token", "age", [1], 300),
+    ("token", "age_wrap", [1], 300),
     ("token", "arbiter", [1], 300),
     ("token", "reset", [1, 2], 300),
     ("token", "regs", [1], 300),

@@ -510,6 +510,87 @@
     expect_counter(ADDR_RET_VALID, 2, "RET_VALID[0]");
   endtask
 
+  // AGE SCAN ACROSS THE WRAP OF THE COARSE TIME
+  // The crossing number is advanced in one step by a multiple of 4096 while the unit is idle.
+  // The crossing ID and the scanned row stay in step, and the unit keeps nothing else of it.
+  task automatic jump_xing(int unsigned count);
+    if (count % 4096 != 0) fail($sformatf("crossing jump of %0d is no multiple of 4096", count));
+    wait_xing(cur_q, PHASES - 1);
+    cur_q += count;
+  endtask
+
+  task automatic expect_stale_entry(bit [11:0] token, int unsigned found);
+    if (model.stale_q.size() != 1) begin
+      fail($sformatf("reference holds %0d stale entries, expected token %0d", model.stale_q.size(),
+                     token));
+    end else if (model.stale_q[0].token != token || model.stale_q[0].found != found) begin
+      fail($sformatf("reference marked token %0d in crossing %0d, expected token %0d in %0d",
+                     model.stale_q[0].token, model.stale_q[0].found, token, found));
+    end else begin
+      expect_stale(token);
+    end
+  endtask
+
+  task automatic test_age_wrap();
+    localparam int unsigned WRAP = 1 << 24;  // first crossing of coarse time 0
+    localparam bit [15:0] LIMIT = 16;
+    int unsigned q_old;
+    int unsigned q_young;
+    int unsigned q_edge;
+    int unsigned q_end;
+    bit   [11:0] old_token;
+    bit   [11:0] young_token;
+    bit   [11:0] edge_token;
+    bit   [31:0] value;
+    bit          err;
+    max_cycles = longint'(RUN_XING + 12000) * PHASES;
+    boot();
+    wait_xing(RUN_XING + 2);
+
+    // Jump to about 7,000 crossings before the wrap and set the limit
+    if (cur_q + 1 >= 3000) fail("age_wrap set-up too slow");
+    jump_xing(WRAP - 8192);
+    set_age_limit(LIMIT, cur_q + 3);
+
+    // Issue times 65519 and 65535 before the wrap, 0 after it
+    q_old = WRAP - 17 * 256 + 8;
+    q_young = WRAP - 100;
+    q_edge = WRAP + 50;
+    q_end = WRAP + 17 * 256 - 20;
+    issue_mode = ISSUE_PLAN;
+    issue_plan[q_old] = 1;
+    issue_plan[q_young] = 1;
+    issue_plan[q_edge] = 1;
+    wait_xing(q_edge + 2);
+    issue_mode = ISSUE_NONE;
+    expect_eq(issued_log.size(), 3, "tokens issued");
+    if (issued_log.size() != 3) return;
+    old_token = issued_log[0];
+    young_token = issued_log[1];
+    edge_token = issued_log[2];
+    if (old_token >= 256 || young_token >= 256 || edge_token >= 256) begin
+      fail("age_wrap needs tokens below 256, so that their scans fall at coarse times 0 and 16");
+    end
+
+    // Coarse time 0 below the limit: ages 17 and 1
+    wait_xing(WRAP + 256 - 1);
+    expect_stale_entry(old_token, WRAP + old_token);
+    bus_read(ADDR_STALE, value, err);
+    expect_eq(value, 0, "STALE read after the scans at coarse time 0");
+
+    // Coarse time 16 equal to the limit: age 17 across the wrap, age 16 after it
+    wait_xing(WRAP + 16 * 256 - 1);
+    expect_eq(model.stale_q.size(), 0, "reference stale entries before coarse time 16");
+    wait_xing(q_end);
+    expect_stale_entry(young_token, WRAP + 16 * 256 + young_token);
+    bus_read(ADDR_STALE, value, err);
+    expect_eq(value, 0, "STALE read after the scans at coarse time 16");
+    if (model.stale[edge_token]) fail("token issued at coarse time 0 marked stale");
+
+    snapshot_check();
+    expect_counter(ADDR_STALE_FOUND, 2, "STALE_FOUND");
+  endtask
+
   // ARBITER LIMITS
   task automatic test_arbiter();
     max_cycles = longint'(RUN_XING + 1400) * PHASES;
@@ -674,6 +755,7 @@
       "double": test_double();
       "race": test_race();
       "age": test_age();
+      "age_wrap": test_age_wrap();
       "arbiter": test_arbiter();
       "reset": test_reset();
       "regs": test_regs();
