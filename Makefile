@@ -16,7 +16,7 @@ MUTANT_JOBS ?= 4
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test coverage formal mutants ci | test-long model synth (outside CI)"
+	@echo "targets: lint elab test coverage formal mutants ci | test-long model synth pnr gate (outside CI)"
 
 ci:
 	$(PYTHON) $(TT_ROOT)/scripts/ci.py
@@ -77,6 +77,88 @@ synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) RUN_SCRIPT=$(TT_ROOT)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_synth_sta run
 	$(PYTHON) $(TT_ROOT)/syn/report_synth.py $(SYNTH_DIR) --design $(SYNTH_TOP) --size $(TT_SIZE)
+
+# LAYOUT (outside CI)
+# Each unit is its own top at the reduced size, with the block's clock and port budgets.
+PNR_UNITS ?= tt_regs tt_link_rx tt_class tt_prescale tt_cmd tt_token tt_history tt_lumi
+PNR_DIR ?= $(BUILD)/pnr
+PNR_CORES ?= 4
+
+PNR_FLOW = TMPDIR=/tmp TERM=xterm $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(TT_ROOT)/syn/config.mk WORK_HOME=$(PNR_DIR)/$$unit DESIGN_NAME=$$unit \
+  TT_SIZE=reduced NUM_CORES=$(PNR_CORES)
+
+# The flow's final report gives one worst slack over both corners, so syn/pnr_sta.tcl times
+# the final layout again per corner. The run step does not pass on an OpenROAD error, and
+# report_pnr.py fails instead when the figures are missing or older than the layout.
+.PHONY: pnr
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  mkdir -p $(PNR_DIR)/$$unit; \
+	  ( cd $(PNR_DIR)/$$unit && $(PNR_FLOW) finish && \
+	    $(PNR_FLOW) RUN_SCRIPT=$(TT_ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=6_tt_sta run ) \
+	    > $(PNR_DIR)/$$unit/flow.log 2>&1 || status=1; \
+	  $(PYTHON) $(TT_ROOT)/syn/report_pnr.py $(PNR_DIR)/$$unit --design $$unit || status=1; \
+	done; \
+	exit $$status
+
+# GATE-LEVEL CHECKS (outside CI)
+# Both checks use the block netlist of make synth TT_SIZE=reduced in the same BUILD.
+GATE_DIR ?= $(BUILD)/gate
+GATE_NETLIST ?= $(SYNTH_DIR)/results/asap7/tattler_tcu/reduced/1_2_yosys.v
+GATE_SEED ?= 1
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# The cell models set their own `timescale, which carries over to the files after them, so
+# they come last.
+GATE_MODELS = $(wildcard $(TT_ROOT)/dv/macros/*.sv) $(ASAP7_CELL_MODELS)
+GATE_DEFINES = -DTT_N_CHANNELS=4 -DTT_N_CLASSES=16 -DTT_N_TOKENS=256 -DTT_ALIGN_DEPTH=4
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+.PHONY: gate gate-netlist gate-smoke gate-reset
+gate:
+	status=0; \
+	$(MAKE) --no-print-directory gate-smoke || status=1; \
+	$(MAKE) --no-print-directory gate-reset || status=1; \
+	exit $$status
+
+gate-netlist:
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)," \
+	  "run make synth TT_SIZE=reduced BUILD=$(BUILD) first"; exit 1; }
+	@test -n "$(ASAP7_CELL_MODELS)" || { echo "gate: no cell models in $(FLOW_HOME)"; exit 1; }
+
+# The testbench binds the formal property files into tt_token and tt_cmd_resp, which the
+# netlist no longer holds, so the netlist build leaves them out.
+# Verilator's -j would also merge the generated C++ into one file per job, about 100 MB each
+# for this netlist, so the jobs are passed to make alone. Every file is compiled at -O0,
+# because the build time of the 290 MB of C++ outweighs the run time of the smoke test.
+gate-smoke: gate-netlist
+	mkdir -p $(GATE_DIR)/smoke
+	rm -f $(GATE_DIR)/smoke/Vtt_tb
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
+	  --timescale 1ps/1ps --top-module tt_tb -Mdir $(GATE_DIR)/smoke/obj \
+	  -o $(GATE_DIR)/smoke/Vtt_tb -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  -MAKEFLAGS "-j 2 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" $(GATE_DEFINES) \
+	  +incdir+$(TT_ROOT)/rtl +incdir+$(TT_ROOT)/dv/tb $(TT_ROOT)/rtl/tt_pkg.sv \
+	  $(TT_ROOT)/dv/tb/tt_tb.vlt $(TT_ROOT)/dv/tb/tt_tb_pkg.sv $(TT_ROOT)/dv/tb/tt_tb.sv \
+	  $(GATE_NETLIST) $(GATE_MODELS) $(TT_ROOT)/dv/tb/tt_tb_errors.cpp \
+	  $(TT_ROOT)/dv/model/tt_model.c -CFLAGS -I$(TT_ROOT)/dv/model \
+	  > $(GATE_DIR)/smoke/build.log 2>&1 || { tail -20 $(GATE_DIR)/smoke/build.log; exit 1; }
+	cd $(GATE_DIR)/smoke && ./Vtt_tb +TEST=smoke +SEED=$(GATE_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(GATE_SEED) > smoke.log 2>&1; \
+	  code=$$?; grep -E '^(FIGURE|PASS|FAIL)' smoke.log; \
+	  test $$code -eq 0 && grep -q '^PASS smoke' smoke.log
+
+gate-reset: gate-netlist
+	mkdir -p $(GATE_DIR)/reset
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/reset/tt_gate_reset.vvp -s tt_gate_reset_tb \
+	  $(TT_ROOT)/dv/gate/tt_gate_reset_tb.sv $(GATE_NETLIST) $(GATE_MODELS) \
+	  > $(GATE_DIR)/reset/build.log 2>&1 || { tail -20 $(GATE_DIR)/reset/build.log; exit 1; }
+	cd $(GATE_DIR)/reset && $(VVP) -n tt_gate_reset.vvp > reset.log 2>&1; \
+	  code=$$?; grep -E '^(FIGURE|PASS|FAIL|unknown)' reset.log; \
+	  test $$code -eq 0 && grep -q '^PASS gate reset' reset.log
 
 # PROTOCOL MODEL (outside CI)
 RUMUR ?= rumur

@@ -16,10 +16,16 @@ Flow
   statistics;
 * ``syn/sta.tcl`` through the flow's ``run`` step, which loads the netlist with both corners and
   writes the timing reports;
-* ``syn/report_synth.py``, which prints the cell count per unit, the RAM macros and the worst
-  paths. It fails when a report or a section of one is missing or holds no path, when the unit
-  counts do not add up to the design total, and when the timing reports are older than the
-  netlist.
+* ``syn/report_synth.py``, which prints the standard cells and RAM macros of each unit, the
+  worst setup slack at WC and hold slack at BC of the design, and the worst setup,
+  register-to-register setup and hold slack into each unit. It fails when a report, a section or
+  a figure is missing, when a line of the cell statistics does not parse, when the unit counts do
+  not add up to the totals of the design hierarchy, and when the timing reports are older than
+  the netlist.
+
+The script does not print paths, logic levels, flop counts or areas. Where this note quotes them,
+they are read from the reports in ``reports/asap7/<design>/<variant>`` (``synth_stat.txt`` and
+``synth_sta_*.txt``).
 
 The configuration makes these choices:
 
@@ -197,6 +203,107 @@ the block figures above.
 The whole block at the reduced size has 168,159 standard cells, 32,509 flops and 12 macros
 (``make synth TT_SIZE=reduced``). The design review (fault R9) expected 60,000 to 70,000 cells
 there.
+
+Layout flow
+-----------
+
+``make pnr`` runs every unit in ``PNR_UNITS`` (all eight by default) as its own top at the reduced
+size through the stock flow up to ``finish``. Each unit has its own flow folder in
+``PNR_DIR/<unit>`` (``build/pnr`` by default), and ``PNR_CORES`` sets the OpenROAD threads. The
+units use the configuration and constraints of ``make synth`` and therefore both corners.
+
+The flow's final report extracts the parasitics of the routed layout and times both corners with
+them, but its metrics hold one worst slack and one total negative slack per check, taken over
+both corners. We therefore run ``syn/pnr_sta.tcl`` through the flow's ``run`` step after
+``finish``. It loads ``6_final.odb`` with both corners and ``6_final.spef`` and writes
+``reports/asap7/<unit>/reduced/6_tt_sta.txt``, which holds the worst slack and total negative
+slack of setup and hold at WC and at BC, the standard cells and macros and the unrouted nets.
+
+``syn/report_pnr.py`` then prints these figures for the unit:
+
+=============================================  ==============================================
+Figure                                         Source
+=============================================  ==============================================
+standard cells, macros, unrouted nets          ``syn/pnr_sta.tcl`` on ``6_final.odb``
+core and die area                              final metrics (``6_report.json``)
+setup and hold slack and TNS at WC and BC      ``syn/pnr_sta.tcl``, with the final SPEF
+router DRC violations                          detailed route metrics (``5_2_route.json``)
+run time                                       sum of the elapsed times in the stage logs
+=============================================  ==============================================
+
+The standard-cell count leaves out tap, filler and decap cells. A net with two or more pins and
+no wire counts as unrouted.
+
+The script fails, and so does ``make pnr``, when:
+
+* a report, a log, a figure of the final metrics or a line of ``6_tt_sta.txt`` is missing or does
+  not parse, or ``6_tt_sta.txt`` is older than ``6_final.odb``;
+* a net is unrouted or the detailed router left DRC violations;
+* the setup slack at WC or the hold slack at BC is negative;
+* the worst slack of a check over both corners differs by more than 0.5 ps from the flow's final
+  metrics, which would mean that the two sessions did not time the same layout.
+
+The flow's ``run`` step does not return an OpenROAD error, so a failed timing session shows up as
+a missing or stale ``6_tt_sta.txt``.
+
+Before the first layout run, ``syn/pnr_sta.tcl`` was run once on the synthesized block netlist in
+place of ``6_final.odb`` and without parasitics, to check its commands. It counted 168,159
+standard cells and 12 macros, as ``make synth TT_SIZE=reduced`` does. Every failure condition of
+``syn/report_pnr.py`` above was exercised on a hand-made report folder.
+
+Gate-level checks
+-----------------
+
+``make gate`` simulates the block netlist of ``make synth TT_SIZE=reduced`` from the same
+``BUILD`` (``results/asap7/tattler_tcu/reduced/1_2_yosys.v``, 4 channels, 16 classes, 256 tokens,
+alignment depth 4). The cells are the RVT Verilog models of the ASAP7 platform in the flow and
+its ``empty.v`` for the physical-only cells, and the RAM macros are the models in ``dv/macros``.
+Both checks fail when the netlist or the cell models are missing. They are outside CI.
+
+``gate-smoke`` builds the top-level testbench with Verilator against the netlist instead of the
+RTL, with the defines of the small build, and runs the ``smoke`` test against the C reference
+model. Every flop and RAM word starts from a random value (``--x-assign unique --x-initial
+unique``, ``+verilator+rand+reset+2``), as in the RTL tests. The build leaves out the property
+files of ``formal`` that the RTL tests bind into ``tt_token`` and ``tt_cmd_resp``, because those
+modules are flattened into their units in the netlist. The assertions inside the RTL are gone from
+the netlist as well, so this run checks the outputs against the model and nothing else.
+
+``gate-reset`` runs ``dv/gate/tt_gate_reset_tb.sv`` in Icarus Verilog, where every flop and RAM
+word starts at X. The clock and the crossing strobe run from time zero, ``rst_ni`` is held low for
+32 cycles and then released, and every data input is held at zero. Just before each of the next
+600 rising edges the testbench samples these outputs and fails on any X or Z:
+
+* ``cmd_valid_o``, ``irq_o``, ``pready_o`` and ``pslverr_o``;
+* ``m_axis_tt_tvalid_o``;
+* ``s_axis_resp_tready_o``, ``s_axis_ret_l1_tready_o``, ``s_axis_ret_l2_tready_o`` and
+  ``s_axis_ret_daq_tready_o``.
+
+Neither simulation has timing. Verilator ignores the specify blocks of the cell models and Icarus
+runs without ``-gspecify``, so both are zero-delay functional runs of the netlist.
+
+Results of ``make gate`` on the netlist of ``make synth TT_SIZE=reduced`` (168,159 standard
+cells, 12 macros):
+
+==============  ================================================================================
+Check           Result
+==============  ================================================================================
+``gate-reset``  passes: 600 cycles checked after the release, none with an X or Z on the nine
+                outputs
+``gate-smoke``  passes (seed 1): 2,685 crossings, 2,681 command slots and 323 records compared
+                with the model, 352 of 354 APB reads predicted, 323 Initiates, no error
+==============  ================================================================================
+
+The smoke run took 16.5 minutes of simulation, against 0.2 s for the RTL. Verilator needed about
+25 minutes to translate the netlist into 290 MB of C++, and compiling that at ``-O0`` with two
+jobs took about 35 minutes more. In that run the testbench inherited the time unit of the cell
+models, so the time stamps in its log are 1,000 times too large. This does not change a
+zero-delay run, and ``gate-smoke`` now lists the cell models last so that the testbench keeps its
+1 ps unit. That run was translated with Verilator's ``-j 2`` and its C++ was then compiled file by
+file, which is what the present options of ``gate-smoke`` do in one step. The target with these
+options has not been run end to end.
+
+To show that ``gate-reset`` can fail, a copy of its testbench that never asserts ``rst_ni`` was
+run on the same netlist. All nine outputs were X in every one of the 40 cycles it checked.
 
 Known limits
 ------------

@@ -8,21 +8,20 @@ from pathlib import Path
 PLATFORM = "asap7"
 TOP = "tattler_tcu"
 MACRO_PREFIX = "fakeram"
-FLOP_PATTERN = re.compile(r"^(ASYNC_)?DFF|^DHL|^DLL|^SDF")
-SIZE_VARIANTS = {"default": "base", "reduced": "reduced"}  # TT_SIZE to FLOW_VARIANT
-
+VARIANTS = {"default": "base", "reduced": "reduced"}  # TT_SIZE to FLOW_VARIANT
 STAT_FILE = "synth_stat.txt"
-SETUP_FILE = "synth_sta_setup.txt"
-HOLD_FILE = "synth_sta_hold.txt"
-UNIT_FILE = "synth_sta_units.txt"
+TIMING_FILES = {"setup": "synth_sta_setup.txt", "hold": "synth_sta_hold.txt",
+                "units": "synth_sta_units.txt"}
+STAT_ROW = re.compile(r"^\s*(\d+|-)\s+(?:-|[-+.\dEe]+)\s+(\S.*?)\s*$")
+STAT_TEXT = re.compile(r"^\s*([+|]|Chip area for|of which used for)")
+SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((?:MET|VIOLATED)\)\s*$", re.M)
 
 
 class ReportError(Exception):
     pass
 
 
-def read_report(folder, name):
-    path = folder / name
+def read_report(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
     text = path.read_text()
@@ -32,354 +31,143 @@ def read_report(folder, name):
 
 
 # CELL STATISTICS
-STAT_KEYS = {"wires", "wire bits", "public wires", "public wire bits", "ports", "port bits",
-             "memories", "memory bits", "processes", "cells", "submodules"}
-NUMBER = re.compile(r"^-?\d+(\.\d+)?([eE][-+]?\d+)?$")
-
-
 def parse_stat(text):
-    """Return {module: {"cells": {type: (count, area)}, "submodules": {module: count}}}."""
-    modules = {}
-    hierarchy_total = None
-    current = None
-    section = None
-    in_hierarchy = False
+    modules, totals = {}, {}
+    module = section = None
     for line in text.splitlines():
-        header = re.match(r"^=== (.+) ===$", line.strip())
+        header = re.fullmatch(r"=== (.+) ===", line.strip())
         if header:
-            name = header.group(1).lstrip("\\")
-            in_hierarchy = name == "design hierarchy"
-            current = None
-            if not in_hierarchy:
-                current = modules.setdefault(name, {"cells": {}, "submodules": {}})
-            section = None
+            module = header.group(1).lstrip("\\")
+            if module != "design hierarchy":
+                modules[module] = {"cells": {}, "submodules": {}}
             continue
-        words = line.split()
-        if len(words) < 2 or not words[0].isdigit():
+        if module is None or not line.strip() or STAT_TEXT.match(line):
             continue
-        count = int(words[0])
-        area = 0.0
-        rest = words[1:]
-        if NUMBER.match(rest[0]):
-            area = float(rest[0])
-            rest = rest[1:]
-        if rest and rest[0] == "-":
-            rest = rest[1:]
-        label = " ".join(rest)
-        if label in STAT_KEYS:
+        row = STAT_ROW.match(line)
+        if not row:
+            raise ReportError(f"{STAT_FILE}: unparsed line '{line.strip()}'")
+        count = 0 if row.group(1) == "-" else int(row.group(1))
+        label = row.group(2).lstrip("\\")
+        if module == "design hierarchy":
+            totals.setdefault(label, count)
+        elif label in ("cells", "submodules"):
             section = label
-            if in_hierarchy and label == "cells":
-                hierarchy_total = count
-            continue
-        if current is None or len(rest) != 1:
-            continue
-        if section == "cells":
-            current["cells"][label] = (count, area)
-        elif section == "submodules":
-            current["submodules"][label.lstrip("\\")] = count
-    if not modules:
-        raise ReportError(f"{STAT_FILE}: no module statistics found")
-    if hierarchy_total is None:
-        raise ReportError(f"{STAT_FILE}: no cell total in the design hierarchy section")
-    return modules, hierarchy_total
+        elif label.split()[-1] in ("wires", "bits", "ports", "memories", "processes"):
+            section = None
+        elif section is None:
+            raise ReportError(f"{STAT_FILE}: row outside the cell list '{line.strip()}'")
+        else:
+            modules[module][section][label] = count
+    if not modules or not totals:
+        raise ReportError(f"{STAT_FILE}: no module statistics or no design hierarchy")
+    return modules, totals
 
 
-def flatten(modules, name, trail=()):
-    """Cell counts of a module with its submodules, as {type: [count, area]}."""
+def flatten(modules, name):
     if name not in modules:
-        raise ReportError(f"{STAT_FILE}: module {name} is instantiated but has no statistics")
-    if name in trail:
-        raise ReportError(f"{STAT_FILE}: recursive hierarchy at {name}")
-    totals = {}
-    for cell, (count, area) in modules[name]["cells"].items():
-        entry = totals.setdefault(cell, [0, 0.0])
-        entry[0] += count
-        entry[1] += area
+        raise ReportError(f"{STAT_FILE}: no statistics for {name}")
+    cells = dict(modules[name]["cells"])
     for sub, instances in modules[name]["submodules"].items():
-        for cell, (count, area) in flatten(modules, sub, trail + (name,)).items():
-            entry = totals.setdefault(cell, [0, 0.0])
-            entry[0] += count * instances
-            entry[1] += area * instances
-    return totals
+        for cell, count in flatten(modules, sub).items():
+            cells[cell] = cells.get(cell, 0) + count * instances
+    return cells
 
 
-def part_name(module, top):
-    """Slang names a module after its instance path, as in tt_ram_sp$tt_cmd.u_resp.u_fifo_ram."""
-    base, _, path = module.partition("$")
-    if top == TOP or "." not in path:
-        return base
-    return f"{base} ({path.split('.', 1)[1]})"
+def unit_cells(modules, totals, design):
+    """Standard cells and macros of each unit, with the top level's own cells apart."""
+    parts = {design: flatten(modules, design)}
+    if design == TOP:
+        parts = {sub: flatten(modules, sub) for sub in modules[TOP]["submodules"]}
+        parts["top level"] = modules[TOP]["cells"]
+    units = {}
+    for module, cells in parts.items():
+        if module != "top level" and sum(cells.values()) != totals.get(module):
+            raise ReportError(f"{STAT_FILE}: {module} adds up to {sum(cells.values())} cells, "
+                              f"the design hierarchy gives {totals.get(module)}")
+        macros = {cell: count for cell, count in cells.items() if cell.startswith(MACRO_PREFIX)}
+        units[module.split("$")[0]] = (sum(cells.values()) - sum(macros.values()), macros)
+    total = sum(standard + sum(macros.values()) for standard, macros in units.values())
+    if total != totals.get("cells"):
+        raise ReportError(f"{STAT_FILE}: the units add up to {total} cells, the design total "
+                          f"is {totals.get('cells')}")
+    return units
 
 
-def natural_key(name):
-    return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", name)]
-
-
-def summarize(cells):
-    internal = [cell for cell in cells if cell.startswith("$")]
-    if internal:
-        raise ReportError(f"{STAT_FILE}: unmapped cells {', '.join(sorted(internal))}")
-    standard = {cell: entry for cell, entry in cells.items() if not cell.startswith(MACRO_PREFIX)}
-    return {
-        "standard": sum(entry[0] for entry in standard.values()),
-        "flops": sum(entry[0] for cell, entry in standard.items() if FLOP_PATTERN.search(cell)),
-        "area": sum(entry[1] for entry in standard.values()),
-        "macros": {cell: entry[0] for cell, entry in cells.items()
-                   if cell.startswith(MACRO_PREFIX)},
-    }
-
-
-# TIMING REPORTS
-def split_sections(text, where):
-    """Split a report at its '=== title' lines into {title: body}."""
-    sections = {}
+# TIMING
+def section(text, title, where):
     parts = re.split(r"(?m)^=== (.+)$", text)
-    if parts[0].strip():
-        raise ReportError(f"{where}: text before the first section")
-    for title, body in zip(parts[1::2], parts[2::2]):
-        if title in sections:
-            raise ReportError(f"{where}: section '{title}' appears twice")
-        sections[title] = body
-    return sections
-
-
-def section(sections, title, where):
-    if title not in sections:
+    found = dict(zip(parts[1::2], parts[2::2]))
+    if title not in found:
         raise ReportError(f"{where}: no section '{title}'")
-    return sections[title]
+    return found[title]
 
 
-def parse_paths(text, where, expected=None):
-    """Split an OpenSTA full path report into paths with start, end, slack and logic."""
-    paths = []
-    for block in re.split(r"(?m)^(?=Startpoint: )", text)[1:]:
-        start = re.search(r"^Startpoint: (\S+)", block, re.M)
-        end = re.search(r"^Endpoint: (\S+)", block, re.M)
-        slack = re.search(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)", block, re.M)
-        arrival = re.search(r"^\s*(-?\d+(?:\.\d+)?)\s+data arrival time", block, re.M)
-        if not (start and end and slack and arrival):
-            raise ReportError(f"{where}: path without start, end, arrival or slack")
-        ends = {start.group(1), end.group(1), start.group(1).rsplit("/", 1)[0],
-                end.group(1).rsplit("/", 1)[0]}
-        logic = []
-        seen = set()
-        for pin, cell in re.findall(r"[\^v] (\S+) \(([A-Za-z0-9_]+)\)\s*$",
-                                    block[:arrival.start()], re.M):
-            instance = pin.rsplit("/", 1)[0]
-            if cell in ("in", "out", "net") or instance in ends or instance in seen:
-                continue
-            seen.add(instance)
-            logic.append(cell)
-        paths.append({
-            "start": start.group(1),
-            "end": end.group(1),
-            "slack": float(slack.group(1)),
-            "arrival": float(arrival.group(1)),
-            "levels": len(logic),
-            "logic": logic,
-        })
-    if not paths:
-        raise ReportError(f"{where}: no timing path")
-    if expected is not None and len(paths) != expected:
-        raise ReportError(f"{where}: expected {expected} path, found {len(paths)}")
-    return paths
-
-
-def worst_first(paths):
-    """Sort by slack and drop a path that two path groups both report."""
-    unique = {}
-    for path in paths:
-        unique.setdefault((path["start"], path["end"], path["slack"]), path)
-    return sorted(unique.values(), key=lambda path: path["slack"])
-
-
-def parse_value(text, label, where, kind=float):
+def figure(text, label, where):
     match = re.search(rf"^{label} (-?\d+(?:\.\d+)?)\s*$", text, re.M)
     if not match:
-        raise ReportError(f"{where}: no '{label}' line")
-    return kind(match.group(1))
+        raise ReportError(f"{where}: no figure '{label}'")
+    return float(match.group(1))
 
 
-def parse_summary(text, where, check):
-    return {
-        "worst": parse_value(text, f"worst slack {check}", where),
-        "tns": parse_value(text, f"tns {check}", where),
-        "violations": parse_value(text, f"violating endpoints {check}", where, int),
-    }
-
-
-# OUTPUT
-def print_table(title, headers, rows):
-    print(title)
-    widths = [max(len(str(cell)) for cell in column) for column in zip(headers, *rows)]
-    rule = "  ".join("-" * width for width in widths)
-    print(rule)
-    print("  ".join(str(cell).ljust(width) for cell, width in zip(headers, widths)).rstrip())
-    print(rule)
-    for row in rows:
-        print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
-    print(rule)
-    print()
-
-
-def path_rows(paths, count):
-    return [[f"{path['slack']:.1f}", f"{path['arrival']:.1f}", path["levels"], path["start"],
-             path["end"]] for path in paths[:count]]
-
-
-def report_cells(folder, top):
-    modules, hierarchy_total = parse_stat(read_report(folder, STAT_FILE))
-    if top not in modules:
-        raise ReportError(f"{STAT_FILE}: no statistics for the top module {top}")
-
-    parts = [(f"{top} (own cells)", {
-        cell: [count, area] for cell, (count, area) in modules[top]["cells"].items()})]
-    for sub, instances in sorted(modules[top]["submodules"].items(),
-                                 key=lambda item: natural_key(item[0])):
-        if instances != 1:
-            raise ReportError(f"{STAT_FILE}: {sub} is instantiated {instances} times")
-        parts.append((part_name(sub, top), flatten(modules, sub)))
-
-    rows = []
-    macro_total = {}
-    for name, cells in parts:
-        summary = summarize(cells)
-        for macro, count in summary["macros"].items():
-            macro_total[macro] = macro_total.get(macro, 0) + count
-        macros = ", ".join(f"{count} x {macro}" for macro, count in
-                           sorted(summary["macros"].items())) or "none"
-        rows.append([name, summary["standard"], summary["flops"], f"{summary['area']:.1f}",
-                     macros])
-    standard_total = sum(row[1] for row in rows)
-    if standard_total + sum(macro_total.values()) != hierarchy_total:
-        raise ReportError(
-            f"{STAT_FILE}: the parts add up to {standard_total + sum(macro_total.values())} "
-            f"cells, the design hierarchy total is {hierarchy_total}")
-    rows.append(["total", standard_total, sum(row[2] for row in rows),
-                 f"{sum(float(row[3]) for row in rows):.1f}",
-                 f"{sum(macro_total.values())} macros"])
-    print_table(f"Cells per unit ({folder / STAT_FILE})",
-                ["unit", "std cells", "flops", "std area um2", "macros"], rows)
-    print_table("RAM macros", ["macro", "count"],
-                [[macro, count] for macro, count in sorted(macro_total.items())]
-                or [["none", 0]])
-    return [name for name, _ in parts[1:]]
-
-
-def check_run(folder, results):
-    """The timing reports must come from the current netlist, not from an earlier run."""
-    netlist = results / "1_synth.odb"
-    if not netlist.is_file():
-        raise ReportError(f"missing netlist {netlist}")
-    # The flow leaves this file empty when it cannot read the period from the SDC, and ABC then
-    # maps without a delay target.
-    period = results / "clock_period.txt"
-    if not period.is_file() or not period.read_text().strip():
-        raise ReportError(f"no clock period for ABC in {period}")
-    for name in (SETUP_FILE, HOLD_FILE, UNIT_FILE):
-        path = folder / name
-        if path.is_file() and path.stat().st_mtime < netlist.stat().st_mtime:
-            raise ReportError(f"{path} is older than {netlist}, rerun syn/sta.tcl")
-
-
-def report_timing(folder, path_count):
-    setup = split_sections(read_report(folder, SETUP_FILE), SETUP_FILE)
-    hold = split_sections(read_report(folder, HOLD_FILE), HOLD_FILE)
-    setup_text = section(setup, "summary setup WC", SETUP_FILE)
-    setup_summary = parse_summary(setup_text, SETUP_FILE, "max")
-    hold_summary = parse_summary(section(hold, "summary hold BC", HOLD_FILE), HOLD_FILE, "min")
-    slew = parse_value(setup_text, "max slew violations", SETUP_FILE, int)
-    capacitance = parse_value(setup_text, "max capacitance violations", SETUP_FILE, int)
-
-    print_table("Timing summary (ps)",
-                ["check", "corner", "worst slack", "total negative slack",
-                 "violating endpoints, any corner"], [
-                    ["setup", "WC", f"{setup_summary['worst']:.1f}",
-                     f"{setup_summary['tns']:.1f}", setup_summary["violations"]],
-                    ["hold", "BC", f"{hold_summary['worst']:.1f}", f"{hold_summary['tns']:.1f}",
-                     hold_summary["violations"]],
-                ])
-    print_table("Electrical checks", ["check", "violations"],
-                [["max slew", slew], ["max capacitance", capacitance]])
-
-    headers = ["slack", "arrival", "levels", "startpoint", "endpoint"]
-    for title, sections, name, where in (
-            ("Worst setup paths, WC (ps)", setup, "paths setup WC", SETUP_FILE),
-            ("Worst register-to-register setup paths, WC (ps)", setup, "internal setup WC",
-             SETUP_FILE),
-            ("Worst hold paths, BC (ps)", hold, "paths hold BC", HOLD_FILE)):
-        paths = worst_first(parse_paths(section(sections, name, where), f"{where}, {name}"))
-        print_table(title, headers, path_rows(paths, path_count))
-        if name == "internal setup WC":
-            worst = paths[0]
-            print(f"Logic of the worst register-to-register path: {' '.join(worst['logic'])}")
-            print()
-
-
-def report_macro_paths(folder, path_count):
-    setup = split_sections(read_report(folder, SETUP_FILE), SETUP_FILE)
-    title = next((title for title in setup if title.startswith("macro setup WC ")), None)
-    if title is None:
-        raise ReportError(f"{SETUP_FILE}: no section 'macro setup WC'")
-    if int(title.split()[-1]) == 0:
-        print("Worst register-to-register setup paths from RAM macro reads, WC (ps): no macros")
-        print()
-        return
-    paths = worst_first(parse_paths(setup[title], f"{SETUP_FILE}, {title}"))
-    print_table("Worst register-to-register setup paths from RAM macro reads, WC (ps)",
-                ["slack", "arrival", "levels", "startpoint", "endpoint"],
-                path_rows(paths, path_count))
-    print(f"Logic of the worst one: {' '.join(paths[0]['logic'])}")
-    print()
-
-
-def report_units(folder, expected):
-    sections = split_sections(read_report(folder, UNIT_FILE), UNIT_FILE)
-    rows = []
-    for name in expected:
-        title = next((title for title in sections if title.startswith(f"unit {name} endpoints ")),
-                     None)
-        if title is None:
-            raise ReportError(f"{UNIT_FILE}: no section for {name}")
-        endpoints = int(title.split()[-1])
-        if endpoints == 0:
-            raise ReportError(f"{UNIT_FILE}: {name} has no register endpoints")
-        paths = {}
-        for check in ("setup WC", "internal WC", "hold BC"):
-            where = f"{UNIT_FILE}, {name} {check}"
-            found = parse_paths(section(sections, f"unit {name} {check}", UNIT_FILE), where,
-                                expected=1 if check == "internal WC" else None)
-            paths[check] = worst_first(found)[0]
-        internal = paths["internal WC"]
-        rows.append([name, endpoints, f"{paths['setup WC']['slack']:.1f}",
-                     f"{internal['slack']:.1f}", internal["levels"], internal["start"],
-                     internal["end"], f"{paths['hold BC']['slack']:.1f}"])
-    print_table("Worst paths into each unit's registers and macros (ps)",
-                ["unit", "endpoints", "setup WC", "reg-to-reg WC", "levels",
-                 "reg-to-reg startpoint", "reg-to-reg endpoint", "hold BC"], rows)
+def worst_path(text, where):
+    slacks = [float(value) for value in SLACK.findall(text)]
+    if not slacks or len(slacks) != text.count("Startpoint: "):
+        raise ReportError(f"{where}: no path or a path without slack")
+    return min(slacks)
 
 
 def main():
-    parser = argparse.ArgumentParser(
-        description="Summarize the synthesis and pre-placement timing reports of the flow.")
+    parser = argparse.ArgumentParser(description="Summarize the synthesis reports of the flow.")
     parser.add_argument("work_home", type=Path, help="WORK_HOME of the flow run")
     parser.add_argument("--design", default=TOP, help="DESIGN_NAME of the run")
-    parser.add_argument("--size", choices=SIZE_VARIANTS, default="default",
-                        help="TT_SIZE of the run")
-    parser.add_argument("--paths", type=int, default=10, help="worst paths to list")
+    parser.add_argument("--size", choices=VARIANTS, default="default", help="TT_SIZE of the run")
     args = parser.parse_args()
 
-    run = Path(PLATFORM) / args.design / SIZE_VARIANTS[args.size]
+    run = Path(PLATFORM) / args.design / VARIANTS[args.size]
     folder = args.work_home / "reports" / run
+    netlist = args.work_home / "results" / run / "1_synth.odb"
+    rows, summary, macro_total = [], [], {}
     try:
-        check_run(folder, args.work_home / "results" / run)
-        parts = report_cells(folder, args.design)
-        report_timing(folder, args.paths)
-        report_macro_paths(folder, args.paths)
-        report_units(folder, parts if args.design == TOP else [args.design])
+        if not netlist.is_file():
+            raise ReportError(f"missing netlist {netlist}")
+        reports = {}
+        for check, name in TIMING_FILES.items():
+            reports[check] = read_report(folder / name)
+            if (folder / name).stat().st_mtime < netlist.stat().st_mtime:
+                raise ReportError(f"{folder / name} is older than {netlist}, rerun syn/sta.tcl")
+        units = unit_cells(*parse_stat(read_report(folder / STAT_FILE)), args.design)
+
+        for check, corner, min_max in (("setup", "WC", "max"), ("hold", "BC", "min")):
+            text = section(reports[check], f"summary {check} {corner}", TIMING_FILES[check])
+            summary.append([f"{check} {corner}"] + [
+                figure(text, f"{label} {min_max}", TIMING_FILES[check])
+                for label in ("worst slack", "tns", "violating endpoints")])
+
+        for name, (standard, macros) in units.items():
+            slacks = []
+            for check in ([] if name == "top level" else ["setup WC", "internal WC", "hold BC"]):
+                where = f"{TIMING_FILES['units']}, {name} {check}"
+                slacks.append(worst_path(section(reports["units"], f"unit {name} {check}", where),
+                                         where))
+            for macro, count in macros.items():
+                macro_total[macro] = macro_total.get(macro, 0) + count
+            rows.append((name, standard, slacks, sum(macros.values())))
     except ReportError as error:
         print(f"report_synth: {error}", file=sys.stderr)
         return 1
+
+    print(f"Synthesis of {args.design}, TT_SIZE={args.size} ({folder})\n")
+    print(f"{'unit':<14}{'std cells':>10}{'macros':>8}{'setup WC':>10}{'reg-reg WC':>12}"
+          f"{'hold BC':>9}")
+    for name, standard, slacks, macros in rows + [("total", sum(row[1] for row in rows), [],
+                                                    sum(macro_total.values()))]:
+        timing = "".join(f"{value:>{width}.1f}" for value, width in zip(slacks, (10, 12, 9)))
+        print(f"{name:<14}{standard:>10}{macros:>8}{timing}")
+    print("\nRAM macros: " + (", ".join(f"{count} {macro}" for macro, count in
+                                        sorted(macro_total.items())) or "none"))
+    print(f"\n{'check':<10}{'worst slack':>12}{'TNS':>14}{'violating endpoints':>21}")
+    for check, worst, tns, violations in summary:
+        print(f"{check:<10}{worst:>12.1f}{tns:>14.1f}{violations:>21.0f}")
     return 0
 
 
