@@ -621,8 +621,8 @@ module tt_class
   `TT_COVER(row_written, sw_go && sw_write_q)
   `TT_COVER(row_read, sw_capture_q)
   `TT_COVER(swap_applied, swap_now)
-  // The class table has no bank copy after a swap. The flip of its dirty rows takes the software
-  // slot of the swap crossing, and a row request pending then waits for the next slot.
-  `TT_COVER(access_waits_copy, sw_pending_q && !rsp_q.ready && swap_now)
+  // The flip of the dirty rows takes the software slot of the swap crossing, and a row request
+  // pending then waits for the next slot.
+  `TT_COVER(access_waits_flip, sw_pending_q && !rsp_q.ready && swap_now)
 
 endmodule

@@ -380,6 +380,19 @@ module tt_cmd
 
   assign fault_o = fault_q;
 
+  // LIVE OCCUPANCY
+  // The FIFO settles in phase 7. An answer leaves a cycle after its sample, so the copy is
+  // taken one cycle before the crossing ends and holds to the same point of the next one.
+  logic [COUNT_BITS-1:0] occupancy_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupancy_copy_q <= '0;
+    end else if (at_phase[7]) begin
+      occupancy_copy_q <= occupancy;
+    end
+  end
+
   // REGISTER BUS
   // Table accesses wait for the bank copy. A command-word write commits the staged mask, and a
   // command-word read refreshes it.
@@ -410,7 +423,8 @@ module tt_cmd
   assign bus_start     = (bus_state_q == BUS_IDLE) && bus_req_i.valid && !bus_rsp_q.ready &&
                          init_done && (!hit_action || !table_busy);
 
-  assign counter_value = (32'(read_index_q) < N_COUNTERS) ? snap_q[read_index_q] : 32'(occupancy);
+  assign counter_value = (32'(read_index_q) < N_COUNTERS) ? snap_q[read_index_q] :
+                         32'(occupancy_copy_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -537,5 +551,7 @@ module tt_cmd
   `TT_COVER(lumi_swap_on_trigger, decide && initiate && class_res_i.marker.lumi_swap)
   `TT_COVER(free_list_empty, decide && veto_token)
   `TT_COVER(history_credit_used, decide && veto_history)
+  `TT_COVER(access_waits_copy, (bus_state_q == BUS_IDLE) && bus_req_i.valid && !bus_rsp_q.ready &&
+                               init_done && hit_action && table_busy)
 
 endmodule

@@ -317,7 +317,7 @@ module tt_history
         bus_rsp_q.err   <= 1'b0;
         bus_rsp_q.rdata <= '0;
         case (bus_offset)
-          OFS_OCCUPANCY:    bus_rsp_q.rdata <= 32'(occupancy_q);
+          OFS_OCCUPANCY:    bus_rsp_q.rdata <= 32'(occupancy_start_q);
           OFS_RECORDS_SENT: bus_rsp_q.rdata <= sent_snap_q;
           default:          bus_rsp_q.err <= 1'b1;
         endcase

@@ -113,12 +113,10 @@ module tt_regs
   tt_marker_t                  marker;
   logic       [  XID_BITS-1:0] local_xid;
   logic       [  EVT_BITS-1:0] evt_addr;
-  logic                        timing_fault;
   logic                        timing_count;
   logic       [N_REQUESTS-1:0] req_write;
   logic       [N_REQUESTS-1:0] req_pending;
   logic       [N_REQUESTS-1:0] req_raise;
-  logic                        req_late;
   logic                        req_late_count;
   logic                        swap_soon;
   tt_cfg_t                     cfg_q;
@@ -139,7 +137,6 @@ module tt_regs
       .xid_load_value_i (xid_load_value_q),
       .req_pending_o    (req_pending),
       .req_raise_o      (req_raise),
-      .req_late_o       (req_late),
       .req_late_count_o (req_late_count),
       .swap_soon_o      (swap_soon),
       .locked_o         (locked),
@@ -148,7 +145,6 @@ module tt_regs
       .marker_o         (marker),
       .local_xid_o      (local_xid),
       .evt_addr_o       (evt_addr),
-      .timing_fault_o   (timing_fault),
       .timing_count_o   (timing_count)
   );
 
@@ -536,25 +532,106 @@ module tt_regs
   end
 
   // FAULTS AND INTERRUPT
-  logic [N_FAULTS-1:0] fault_q;
-  logic [N_FAULTS-1:0] own_fault;
-  logic                irq_q;
+  // Every source reports an event with a fixed latency, so the phase in which its pulse
+  // reaches fault_q tells the port crossing that handled the event: the current one
+  // (OWN_PHASES) or the one before (LATE_PHASES). The events of crossing q are collected
+  // over q and q+1 and set together at the end of q+1, so they read from phase 0 of q+2.
+  // Bit 8 is phase 8, bit 0 is phase 0.
+  localparam logic [N_FAULTS-1:0][PHASES-1:0] OWN_PHASES = {
+    9'b000000000,  // history veto
+    9'b000000000,  // token veto
+    9'b000000000,  // deadtime veto
+    9'b000000000,  // stale token
+    9'b001000000,  // invalid response
+    9'b010100000,  // duplicate return
+    9'b010100000,  // unknown return
+    9'b000000000,  // busy glitch
+    9'b000000000,  // stuck bit
+    9'b000000000,  // hot bit
+    9'b001000000,  // missing frame
+    9'b111100000,  // slip
+    9'b111100000,  // CRC error
+    9'b011111000,  // late request
+    9'b111111000  // timing
+  };
+  localparam logic [N_FAULTS-1:0][PHASES-1:0] LATE_PHASES = {
+    9'b000000010,  // history veto
+    9'b000000010,  // token veto
+    9'b000000010,  // deadtime veto
+    9'b000000010,  // stale token
+    9'b000000000,  // invalid response
+    9'b000000000,  // duplicate return
+    9'b000000000,  // unknown return
+    9'b000000100,  // busy glitch
+    9'b000000001,  // stuck bit
+    9'b000000001,  // hot bit
+    9'b000000000,  // missing frame
+    9'b000011111,  // slip
+    9'b000011111,  // CRC error
+    9'b000000000,  // late request
+    9'b000000011  // timing
+  };
+
+  logic [    PHASES-1:0] at_phase;
+  logic [PHASE_BITS-1:0] phase_copy;  // checked only
+  logic [  N_FAULTS-1:0] fault_q;
+  tt_fault_t             own_fault;
+  logic [  N_FAULTS-1:0] fault_own;
+  logic [  N_FAULTS-1:0] fault_late;
+  logic [  N_FAULTS-1:0] fault_pending_q;  // events of this crossing
+  logic [  N_FAULTS-1:0] fault_last_q;  // events of the crossing before
+  logic [  N_FAULTS-1:0] fault_commit;
+  logic [  N_FAULTS-1:0] fault_fresh_q;  // set at the last crossing end
+  logic [  N_FAULTS-1:0] irq_keep;
+  logic                  irq_q;
+
+  tt_phase_copy u_phase (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .phase_i   (phase),
+      .at_phase_o(at_phase),
+      .phase_o   (phase_copy)
+  );
 
   always_comb begin
-    own_fault    = '0;
-    own_fault[0] = timing_fault;
-    own_fault[1] = req_late;
+    own_fault              = '0;
+    own_fault.timing       = timing_count;
+    own_fault.late_request = req_late_count;
   end
+
+  always_comb begin
+    for (int unsigned b = 0; b < N_FAULTS; b++) begin
+      fault_own[b]  = fault_q[b] && ((OWN_PHASES[b] & at_phase) != '0);
+      fault_late[b] = fault_q[b] && ((LATE_PHASES[b] & at_phase) != '0);
+    end
+  end
+
+  assign fault_commit = fault_last_q | fault_late;
+
+  // A clear written in phase 0 spares the bits set in that cycle.
+  assign irq_keep = at_phase[0] ? fault_fresh_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_q      <= '0;
-      irq_status_q <= '0;
-      irq_q        <= 1'b0;
+      fault_q         <= '0;
+      fault_pending_q <= '0;
+      fault_last_q    <= '0;
+      fault_fresh_q   <= '0;
+      irq_status_q    <= '0;
+      irq_q           <= 1'b0;
     end else begin
-      fault_q      <= fault_i;
-      irq_status_q <= (irq_status_q & ~irq_clear) | fault_q | own_fault;
-      irq_q        <= |(irq_status_q & irq_enable_q);
+      fault_q <= fault_i | own_fault;
+      if (crossing_end) begin
+        fault_pending_q <= '0;
+        fault_last_q    <= fault_pending_q | fault_own;
+        fault_fresh_q   <= fault_commit;
+        irq_status_q    <= (irq_status_q & ~irq_clear) | fault_commit;
+      end else begin
+        fault_pending_q <= fault_pending_q | fault_own;
+        fault_last_q    <= fault_commit;
+        irq_status_q    <= irq_status_q & ~(irq_clear & ~irq_keep);
+      end
+      irq_q <= |(irq_status_q & irq_enable_q);
     end
   end
 
@@ -674,7 +751,10 @@ module tt_regs
   `TT_ASSERT(no_shadow_write_in_swap, (local_write && swap_wait_q) |-> !swap_hold_q)
   `TT_ASSERT(no_table_request_in_swap, ($rose(fwd_valid_q != '0) && table_wait_q) |-> !swap_hold_q)
   `TT_ASSERT(init_before_run, marker.run |-> init_done_i)
+  `TT_ASSERT(fault_in_known_phase, (fault_q & ~(fault_own | fault_late)) == '0)
+  `TT_ASSERT(phase_copy_in_step, marker.valid |-> (phase_copy == phase))
   `TT_ASSERT_KNOWN(pready_known, pready_o)
   `TT_ASSERT_KNOWN(irq_known, irq_o)
+  `TT_COVER(clear_spares_new_bit, (irq_clear & irq_keep) != '0)
 
 endmodule

@@ -16,7 +16,6 @@ module tt_regs_timebase
     input  logic       [  XID_BITS-1:0] xid_load_value_i,
     output logic       [N_REQUESTS-1:0] req_pending_o,
     output logic       [N_REQUESTS-1:0] req_raise_o,
-    output logic                        req_late_o,
     output logic                        req_late_count_o,
     output logic                        swap_soon_o,
     // timebase
@@ -26,7 +25,6 @@ module tt_regs_timebase
     output tt_marker_t                  marker_o,
     output logic       [  XID_BITS-1:0] local_xid_o,
     output logic       [  EVT_BITS-1:0] evt_addr_o,
-    output logic                        timing_fault_o,
     output logic                        timing_count_o
 );
 
@@ -73,15 +71,12 @@ module tt_regs_timebase
 
   // TIMING FAULTS
   tt_marker_t marker_q;
-  logic       timing_fault_q;
   logic       timing_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timing_fault_q <= 1'b0;
       timing_count_q <= 1'b0;
     end else begin
-      timing_fault_q <= locked_q && bc_strobe_i && (phase_q != '0);
       timing_count_q <= locked_q && bc_strobe_i && (phase_q != '0) && marker_q.run;
     end
   end
@@ -97,7 +92,6 @@ module tt_regs_timebase
   logic                                 req_late;
   logic [N_REQUESTS-1:0]                req_hit;
   logic                                 raise_check;
-  logic                                 req_late_q;
   logic                                 req_late_count_q;
   logic                                 swap_soon_q;
   logic [ XNUM_BITS-1:0]                swap_ahead;
@@ -159,11 +153,9 @@ module tt_regs_timebase
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_late_q       <= 1'b0;
       req_late_count_q <= 1'b0;
       swap_soon_q      <= 1'b0;
     end else begin
-      req_late_q       <= (|req_new_q) && req_late;
       req_late_count_q <= (|req_new_q) && req_late && marker_q.run;
       swap_soon_q      <= req_armed_q[REQ_SWAP] && (swap_ahead < SOON_XINGS);
     end
@@ -228,17 +220,17 @@ module tt_regs_timebase
   end
 
   // OUTPUTS
+  // A raised request leaves the armed set in phase 7 and still reads pending up to the end of
+  // the crossing before its raise.
   assign locked_o         = locked_q;
   assign phase_o          = phase_q;
   assign crossing_end_o   = crossing_end;
   assign marker_o         = marker_q;
   assign local_xid_o      = local_xid_q;
   assign evt_addr_o       = evt_q;
-  assign timing_fault_o   = timing_fault_q;
   assign timing_count_o   = timing_count_q;
-  assign req_pending_o    = req_armed_q;
+  assign req_pending_o    = req_armed_q | req_raise_q;
   assign req_raise_o      = req_raise_q & {N_REQUESTS{phase_q == PREPARE_PHASE}};
-  assign req_late_o       = req_late_q;
   assign req_late_count_o = req_late_count_q;
   assign swap_soon_o      = swap_soon_q;
 

@@ -461,14 +461,18 @@ module tt_token
   end
 
   // REGISTERS
+  // The free list settles in phase 7 and pops in phase 0, and before the run only the
+  // initialisation moves it.
   logic [N_RETURN_PORTS-1:0] source_hot;
   logic                      read_window;
+  logic                      count_copy;
 
   always_comb begin
     source_hot                  = '0;
     source_hot[result_source_q] = 1'b1;
   end
   assign read_window = !marker_i.valid || (|at_phase[6:1]);
+  assign count_copy  = at_phase[PHASES-1] || !marker_i.run;
 
   tt_token_regs u_regs (
       .clk_i            (clk_i),
@@ -476,6 +480,7 @@ module tt_token
       .ready_i          (init_done),
       .read_window_i    (read_window),
       .snapshot_i       (snapshot),
+      .copy_i           (count_copy),
       .count_valid_i    (source_hot & {N_RETURN_PORTS{result_valid_q}}),
       .count_unknown_i  (source_hot & {N_RETURN_PORTS{result_unknown_q}}),
       .count_duplicate_i(source_hot & {N_RETURN_PORTS{result_duplicate_q}}),

@@ -16,6 +16,7 @@ module tt_token_regs
     input logic [N_RETURN_PORTS-1:0] count_duplicate_i,
     input logic count_stale_i,  // a cycle after the scan, in phase 0 of the next crossing
     // live values
+    input logic copy_i,  // counts are final for the crossing
     input logic [COUNT_BITS-1:0] free_count_i,
     input logic [COUNT_BITS-1:0] allocated_count_i,
     // stale FIFO head
@@ -93,6 +94,28 @@ module tt_token_regs
     end
   end
 
+  // LIVE COPIES
+  // The counts are copied once they are final for the crossing, so every read of a crossing
+  // returns the same value. Reads start a cycle after the initialisation, when the copies
+  // already hold the filled list.
+  logic [COUNT_BITS-1:0] free_copy_q;
+  logic [COUNT_BITS-1:0] allocated_copy_q;
+  logic                  ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_copy_q      <= '0;
+      allocated_copy_q <= '0;
+      ready_q          <= 1'b0;
+    end else begin
+      ready_q <= ready_i;
+      if (copy_i) begin
+        free_copy_q      <= free_count_i;
+        allocated_copy_q <= allocated_count_i;
+      end
+    end
+  end
+
   // REQUEST DECODE
   tt_bus_rsp_t        response_q;
   logic               answered_q;
@@ -117,7 +140,7 @@ module tt_token_regs
 
   // Reads are taken only inside the read window. Snapshot copies and the stale FIFO change at
   // the crossing boundary, so a read answered in the window returns what the crossing holds.
-  assign take = pending && ready_i && read_window_i && !is_reclaim_write;
+  assign take = pending && ready_q && read_window_i && !is_reclaim_write;
 
   always_comb begin
     mapped    = 1'b1;
@@ -132,9 +155,9 @@ module tt_token_regs
         read_data = {1'b1, 7'b0, stale_token_i, stale_xid_i};
       end
     end else if (offset == OFFSET_FREE_COUNT) begin
-      read_data = 32'(free_count_i);
+      read_data = 32'(free_copy_q);
     end else if (offset == OFFSET_ALLOCATED_COUNT) begin
-      read_data = 32'(allocated_count_i);
+      read_data = 32'(allocated_copy_q);
     end else if (offset[11:4] == BLOCK_RET_VALID) begin
       read_data = valid_snap_q[source];
     end else if (offset[11:4] == BLOCK_RET_UNKNOWN) begin
