@@ -128,14 +128,6 @@ simulation-only code    8        blocks under ``ifndef SYNTHESIS`` that only fee
                                  cover properties
 ======================  =======  ===================================================================
 
-Random initial state
---------------------
-
-Verilator 5.052 draws the initial value of a variable from the run seed, the instance and the
-variable name, but not the array index. Every word of one RAM array (``tt_ram_sp`` and the macro
-models in ``dv/macros``) therefore starts with the same random value, which changes with the seed.
-A read of a word that was never written returns that common value and not one of its own.
-
 Running
 -------
 

@@ -111,6 +111,11 @@ Aborts and Accepts, records) are taken at the start of port crossing ``s+3``, an
 ``tt_regs`` (timing faults, late requests) at phase 0 of crossing ``s``. The table in the interface
 specification, section "Snapshots and counters", gives the boundary of every counter.
 
+``tt_class`` keeps its lane tables and its busy-glitch counters in RAM macros at every size
+(``tt_ram_sp`` with ``FORCE_MACROS``), so the unit fits a layout run at the reduced size. The 32
+glitch counters and their snapshot copies sit in four rows of eight, each read and written back
+once per crossing in phases 1 to 8, and a ``GLITCHES`` read takes the RAM in phase 0.
+
 ``tt_class`` keeps an active-bank bit and a dirty bit per class row. A row commit writes the
 inactive bank and marks the row dirty, and a swap flips the dirty rows, so the class table needs
 no copy after a swap and its ``swap_busy_o`` stays low. ``tt_cmd`` copies its action table.
@@ -123,3 +128,30 @@ Fault events
 
 Each unit drives ``fault_o`` with one-cycle pulses of the events it counts. ``tattler_tcu`` ORs
 them, and ``tt_regs`` keeps the sticky bits and drives ``irq_o``.
+
+Every source sends its pulse a fixed number of cycles after the event, so the phase in which a
+pulse is registered in ``tt_regs`` tells whether the event was handled in the current port crossing
+or in the one before. ``tt_regs`` keeps a table of these phases per fault bit, collects the events
+of crossing ``q`` over ``q`` and ``q+1``, and sets them together at the end of ``q+1``. A pulse in
+a phase outside its table fails the assertion ``fault_in_known_phase``, so a change to the latency
+of a source must come with a change to the table.
+
+=====================  ==================================  ==============================
+Fault                  Phases of the handling crossing     Phases of the next crossing
+=====================  ==================================  ==============================
+timing                 3 to 8                              0, 1
+late request           3 to 7
+CRC error, slip        5 to 8                              0 to 4
+missing frame          6
+hot, stuck bit                                             0
+busy glitch                                                2
+unknown, duplicate     5, 7
+return
+invalid response       6
+stale token                                                1
+the three vetoes                                           1
+=====================  ==================================  ==============================
+
+The live counts read through the register bus (free and allocated tokens, response FIFO and
+history queue occupancy) come from copies loaded at the end of each crossing, so a read returns
+the state after the previous crossing in every phase.

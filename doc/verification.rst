@@ -30,9 +30,20 @@ File                         Content
                              per test
 ``tt_tb_tests_faults.svh``   sticky bits and interrupt, busy glitches, minimum-bias rate
 ``tt_tb_tests_config.svh``   shadow registers, swap pairs, snapshot reads
+``tt_tb_tests_veto.svh``     veto bits masked automatically, by software and stuck at zero
+``tt_tb_tests_meet.svh``     requests that meet, limits, register read-back, age window
+``tt_tb_tests_model.svh``    busy lines from reset, live registers at random cycles
 ``tt_tb_errors.cpp``         simulator error count, so an assertion failure ends with a verdict
 ``tt_tb.vlt``                width waivers for testbench arithmetic
 ===========================  ====================================================================
+
+Every test starts from a random initial state. The simulators are built with ``--x-assign unique
+--x-initial unique`` and each run gets ``+verilator+rand+reset+2`` with a seed of its own, taken
+from the test name and recorded as the first line of its log, so a failure repeats. The reset
+falls 1 ps after time zero, so every flop leaves its random value through the asynchronous reset
+before the first clock edge, as it does in silicon. Verilator gives every word of one array the
+same random value, so a RAM word read before it was written shows that value and not one of its
+own.
 
 The random stimulus comes from a private xorshift generator seeded by ``+SEED``, so a test and
 seed give the same run on every machine.
@@ -194,7 +205,38 @@ Test               Stimulus and what it measures
                    on the links. Then a snapshot and a swap on one trigger crossing, and
                    ``RAW[k]`` and ``ACCEPTED[k]`` of every class read from ``s+4`` of a snapshot
                    taken under heavy triggering, with ``ACCEPTED`` also counted from the records
+``meet``           every row of "Requests that meet": a return in its token's issue crossing from
+                   each port, two returns of one token in one crossing, a port return racing a
+                   reclaim in both orders, a response and a return of one token in one crossing,
+                   an Abort then a return behind queued responses, a stale scan and a return of
+                   one token in both orders, a configuration swap, a snapshot and a luminosity swap
+                   on a trigger crossing alone and together, one luminosity bin in consecutive
+                   crossings, and table accesses swept over every phase around a swap
+``limits``         the stale FIFO filled by 20 unreturned tokens, found again on a later pass, then
+                   drained and marked, the free list emptied with a trigger waiting, and 64 tokens
+                   reissued with the record stream stalled, so that the token, history and bucket
+                   rules and a minimum gap of 1 block one Initiate together. ``STALE_FOUND`` must
+                   read 16, 16 and 20 at the three points, and each veto counter steps by the
+                   crossings between two snapshots
+``nofire_``        every ``NOFIRE``, the other page-0 shadow and read-write registers, ``SW_MASK``,
+``readback``       ``FACTOR`` and the 65 action entries written with distinct values, bits beyond
+                   each field set, then read back before and after a swap, forward and in reverse
+``age_wrap``       the age scan early in a run with ``AGE_LIMIT`` above, equal to and below
+                   ``q >> 8``, tokens issued in the crossing that scans them, and the limits
+                   0xFFFF, 0x8000 plus the coarse number and 1. Every ``STALE`` entry must be an
+                   outstanding token, and each of the three cases must occur
+``busy_reset``     busy lines high from reset until shortly before crossing 0, ``BUSY_HOLD`` of
+                   several thousand cycles swapped in at the start, and triggers on classes that
+                   need those partitions idle. The model predicts every slot from the busy lines
+                   it was told in every cycle since reset
+``live_reads``     random traffic with reads of every live register at random cycles, random
+                   ``IRQ_STATUS`` clears and random ``IRQ_ENABLE`` values
 =================  ===============================================================================
+
+The ``tt_token`` unit test ``age_wrap`` drives the crossing number across the wrap of the 16-bit
+coarse time, which a top-level test cannot reach in fewer than 2^24 crossings. It issues tokens
+just before the wrap and checks against the unit's reference that a token is stale across the
+wrap exactly when its age modulo 65,536 is above ``AGE_LIMIT``.
 
 Every test prints its figures with ``FIGURE`` lines: fixed latency (slots checked), records,
 response bound (largest ``k`` and smallest margin), token conservation, APB reads predicted, busy
