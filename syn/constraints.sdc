@@ -12,10 +12,8 @@ set output_min 50
 set driving_cell BUFx2_ASAP7_75t_R
 set output_load 4
 
-# Insertion delay of the clock tree, assumed for the registers on the far side of every port:
-# the earliest arrival at the fast corner and the latest expected at the slow one.
-set tree_latency_early 80
-set tree_latency_late 150
+# Insertion delay of the clock tree, assumed for the registers on the far side of every port.
+set tree_latency 150
 
 create_clock -name clk -period $clk_period [get_ports $clock_port]
 set_clock_uncertainty $clock_uncertainty [get_clocks clk]
@@ -23,14 +21,11 @@ set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 # PORT CLOCK
 # The registers that drive and take the ports sit on the same clock tree as this side's, so the
 # budgets count from the clock as it reaches a register. The ports are timed against a virtual
-# copy of clk that arrives between the early and the late tree latency after clk_i, the early
-# one for hold and the late one for setup of a launch, the other way round for a capture. Before
-# clock-tree synthesis clk carries the late latency as an estimate, which the propagated tree
-# then replaces.
-set_clock_latency $tree_latency_late [get_clocks clk]
+# copy of clk that arrives tree_latency after clk_i. Before clock-tree synthesis clk carries the
+# same latency as an estimate, which the propagated tree then replaces.
+set_clock_latency $tree_latency [get_clocks clk]
 create_clock -name clk_ports -period $clk_period
-set_clock_latency -source -early $tree_latency_early [get_clocks clk_ports]
-set_clock_latency -source -late $tree_latency_late [get_clocks clk_ports]
+set_clock_latency -source $tree_latency [get_clocks clk_ports]
 set_clock_uncertainty $clock_uncertainty [get_clocks clk_ports]
 
 # BUDGETS ON EVERY PORT
