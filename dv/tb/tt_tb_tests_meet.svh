@@ -7,6 +7,8 @@
   longint hits_marker = 0;
   longint hits_stale = 0;
   longint hits_copy_waits = 0;
+  longint action_copy_waits = 0;
+  longint action_copy_longest = 0;
   longint hits_copy_longest = 0;
 
   // COMMON STEPS
@@ -405,6 +407,38 @@
     read_class(N_CLASSES - 1);
   endtask
 
+  // ACTION TABLE ACCESS DURING THE BANK COPY
+  // Action-table reads run back to back from the raise of a swap until STATUS shows the copy
+  // done, so the reads that meet the copy wait for it.
+  task automatic meet_action_copy();
+    logic [31:0] status;
+    logic [31:0] data;
+    longint      at;
+    longint      started;
+    longint      waited;
+    int          polls;
+    int          entry;
+    at = q + 6;
+    request_at(REG_SWAP_AT, at);
+    wait_until_crossing(at);
+    polls = 0;
+    entry = 0;
+    do begin
+      started = cycle_count;
+      apb_read(REG_ACTION_CMD + 8 * entry, data);
+      waited = cycle_count - started;
+      if (waited > action_copy_longest) action_copy_longest = waited;
+      if (waited > 8) action_copy_waits++;
+      apb_read(REG_ACTION_MASK + 8 * entry, data);
+      entry = (entry + 1) % ACTION_ROWS;
+      apb_read(REG_STATUS, status);
+      polls++;
+    end while ((status[ST_SWAP_PENDING] || status[ST_SWAP_BUSY]) && polls < 400);
+    if (polls >= 400) fail("action-table copy still busy after 400 reads");
+    $display("FIGURE action table reads around swap %0d: %0d rounds, %0d waited over 8 cycles, longest %0d cycles",
+             at, polls, action_copy_waits, action_copy_longest);
+  endtask
+
   // REQUESTS THAT MEET
   task automatic test_meet();
     int unsigned limit;
@@ -453,6 +487,7 @@
     meet_copy_access();
     copy_sweep(REG_ROW_WRITE);
     copy_sweep(REG_ROW_READ);
+    meet_action_copy();
     $display("FIGURE requests that meet: %0d returns at issue, %0d double returns, %0d reclaim races, %0d response and return, %0d markers behind an Abort, %0d returns ahead of a stale scan, %0d class table accesses around a swap that waited over 8 cycles (longest %0d cycles)",
              hits_at_issue, hits_double, hits_race, hits_response_return, hits_marker, hits_stale,
              hits_copy_waits, hits_copy_longest);
