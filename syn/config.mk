@@ -46,12 +46,6 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# TIMING REPAIR
-# Hold is repaired after clock-tree synthesis and global route with placement and global-route
-# parasitics. The extracted parasitics of the routed layout add a few picoseconds to some short
-# paths, so the repair leaves a margin of 20 ps for them.
-export HOLD_SLACK_MARGIN ?= 20
-
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
