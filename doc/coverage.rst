@@ -52,64 +52,48 @@ the entry can be removed. A name there that is no check fails the run.
 Results
 -------
 
-Measured by ``make coverage`` (``scripts/coverage.py --jobs 4``) on 103 tests (47 top-level, 56
-unit). Five top-level tests failed, so their data is not counted.
+Measured by ``make coverage`` in the CI run of commit 642efb9 on 123 tests (65 top-level, 58
+unit), all of which passed and were counted.
 
-* ``default/resp_bound/1`` and ``small/resp_bound/1`` read 3 at ``0x5440`` in crossing 1051 where
-  the model expects 2.
-* ``small/tokens/1`` reads 0x12 at ``0x5440`` in crossing 3126 where the model expects 0x13.
-* ``default/rates/1`` and ``small/rates/1`` read 0x60 at ``0x0010`` (crossings 66793 and 66619)
-  where the model expects 0x70.
-
-=============  =======================================  =====================
+=============  =======================================  =======
 Check          Result                                   Verdict
-=============  =======================================  =====================
-line           99.0% (2,145 of 2,167 lines)             pass
-branch         98.4% (931 of 946 branches)              pass
-cover points   24 of 28 hit, 2 entries not understood   fail
-=============  =======================================  =====================
+=============  =======================================  =======
+line           99.2% (2,165 of 2,183 lines)             pass
+branch         98.8% (940 of 951 branches)              pass
+cover points   30 of 30 hit                             pass
+=============  =======================================  =======
 
-The exclusions took 105 lines and 54 branches out of the figures.
+The exclusions took 116 lines and 60 branches out of the figures.
 
 Uncovered code
 --------------
 
-The summary lists the lines and arms that no counted test reached, per file. Line numbers are
-those of the RTL at that run.
+The summary lists the lines and arms that no test reached, per file (line numbers of commit
+642efb9).
 
 =================  ==========================================  ====================
 File               Lines                                       Branch lines
 =================  ==========================================  ====================
 ``tt_class``       501 to 505                                  496
-``tt_cmd``         455, 456                                    451
-``tt_history``     320, 324 to 326                             320, 324
+``tt_cmd``         469, 470                                    465
+``tt_history``     324 to 326                                  324
 ``tt_lumi``        131, 132                                    131
 ``tt_lumi_acc``    326, 327                                    289, 324
-``tt_prescale``    408 to 410, 424, 425, 427, 428              408, 409, 418, 419
-``tt_regs``                                                    619, 621
+``tt_prescale``    424, 425, 427, 428                          418, 419
+``tt_regs``                                                    696, 698
 ``tt_token``                                                   393
 =================  ==========================================  ====================
 
 Cover points
 ------------
 
-The plan has 30 points, one property each. In the measured run two lines of
-``cover_points.txt`` (``meet_snapshot_on_trigger`` and ``meet_lumi_swap_on_trigger``) had their
-columns run together and were not understood, which fails the run. Their properties
-``tt_cmd.snapshot_on_trigger`` and ``tt_cmd.lumi_swap_on_trigger`` were compiled and hit (150 and
-4 times).
-
-Four points were missed and are listed in ``known_shortfalls.txt``.
-
-* ``cmd_fifo_room_low`` (``tt_cmd_resp.fifo_full_room_low``) had no hit, because ``resp_bound``,
-  the test that fills the response FIFO, failed at crossing 1051.
-* ``cmd_all_vetoes`` (``tt_cmd.all_vetoes``) had no hit. No test blocks one Initiate by the token,
-  history and deadtime rules together.
-* ``meet_apb_during_copy`` (``tt_class.access_waits_copy``) had no hit.
-* ``limit_free_list_empty`` names ``tt_token.free_list_empty``, which no build compiles. The
-  property ``tt_cmd.free_list_empty`` is compiled and was hit 851 times but is not in the plan.
-
-``tt_class_busy.read_after_update`` is compiled but not in the plan either.
+The plan has 30 points, one property each, and every one was hit.
+``known_shortfalls.txt`` lists none, so a missed point fails the run. The case "APB access and a
+background copy on one table" is measured on the action table, the one table of the block with a
+bank copy after a swap (``tt_cmd.access_waits_copy``). The class table flips its rows in one cycle
+instead, and ``tt_class.access_waits_flip`` counts the row requests that wait for that flip.
+``tt_class_busy.read_after_update`` and ``tt_regs.clear_spares_new_bit`` are compiled as well but
+are not points of the plan.
 
 Exclusions
 ----------
@@ -124,7 +108,7 @@ Kind                    Entries  Reason
 defensive default       4        a state register with unused encodings only loads named states
 unreachable by design   1        the four states of ``tt_prescale`` fill two bits, so its
                                  ``default`` is never taken
-simulation-only code    8        blocks under ``ifndef SYNTHESIS`` that only feed assertions and
+simulation-only code    9        blocks under ``ifndef SYNTHESIS`` that only feed assertions and
                                  cover properties
 ======================  =======  ===================================================================
 
@@ -140,5 +124,4 @@ database to ``build/cov/merged.dat`` and every test's log and data to ``build/co
 
 The coverage builds are compiled at ``-O0``, because the coverage counters make the testbench C++
 slow to compile at ``-O1`` while the tests stay short. Each build uses two Verilator jobs and the
-tests of a build start as soon as it is done. The measured run took 18 minutes 46 seconds with
-``--jobs 4`` on 8 cores that other jobs shared.
+tests of a build start as soon as it is done.

@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second
 reading of the plan added the cases S1 to S3. The table keeps each fault, its fix and the test or
-run that covers it. "Not yet run" marks a check that does not exist yet.
+run that covers it.
 
 Faults and fixes
 ----------------
@@ -81,7 +81,8 @@ Faults and fixes
      - medium
      - make pnr runs unit by unit at reduced sizes from one configuration and SDC, and make synth
        covers the whole block.
-     - ``make synth``
+     - ``make synth`` (cells per unit at both sizes), ``make pnr`` (unit layouts at the reduced
+       size, with the units run so far listed in the synthesis notes)
    * - R10
      - The listed record fields add up to 137 bits against a one-beat 128-bit record.
      - low

@@ -18,14 +18,14 @@ Parameters
 The parameters live in ``tt_pkg`` and can be overridden at compile time with the macros named
 below. The shipped build is the default.
 
-================  ============  =======  ================================================
-Parameter         Macro         Default  Range
-================  ============  =======  ================================================
-``N_CHANNELS``    TT_N_CHANNELS 16       4 to 16
-``N_CLASSES``     TT_N_CLASSES  64       16 to 64, a multiple of 8
-``N_TOKENS``      TT_N_TOKENS   4096     256 to 4096, a power of two
-``ALIGN_DEPTH``   TT_ALIGN_DEPTH 32      4 to 32
-================  ============  =======  ================================================
+================  ==============  =======  ================================================
+Parameter         Macro           Default  Range
+================  ==============  =======  ================================================
+``N_CHANNELS``    TT_N_CHANNELS   16       4 to 16
+``N_CLASSES``     TT_N_CLASSES    64       16 to 64, a multiple of 8
+``N_TOKENS``      TT_N_TOKENS     4096     256 to 4096, a power of two
+``ALIGN_DEPTH``   TT_ALIGN_DEPTH  32       4 to 32
+================  ==============  =======  ================================================
 
 Command-word and record fields keep their full widths at every size. Channel and class bits
 beyond the build's count read as zero.
@@ -675,47 +675,47 @@ effect at a configuration swap. Counters read their snapshot copies.
 Page 0, control and configuration (``0x0000``)
 '''''''''''''''''''''''''''''''''''''''''''''''
 
-=======  ====================  ======  ======  =========================================================
-Offset   Name                  Access  Reset   Content
-=======  ====================  ======  ======  =========================================================
-0x000    ID                    RO      0x54540100
-0x004    PARAMS                RO      build   build parameters, layout below
-0x00C    STATUS                RO      0       [0] locked, [1] running, [2] swap pending, [3] swap
-                                               busy, [4] snapshot pending, [5] snapshot busy, [6]
-                                               luminosity swap pending, [7] luminosity busy, [8]
-                                               pointer reset pending, [9] crossing-ID load pending,
-                                               [10] active luminosity table (see Live registers)
-0x010    IRQ_STATUS            W1C     0       sticky fault bits (table below)
-0x014    IRQ_ENABLE            RW      0       ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE
-0x018    XNUM                  RO      0       current port crossing number
-0x01C    XID                   RO      0       [11:0] local crossing ID, [31:16] event address
-0x040    SWAP_AT               RW      0       configuration swap request
-0x044    SNAP_AT               RW      0       snapshot request
-0x048    LUMI_SWAP_AT          RW      0       luminosity swap request
-0x04C    PTR_RESET_AT          RW      0       pointer reset request
-0x050    XID_LOAD_AT           RW      0       crossing-ID load request
-0x054    EVT_RESET_VALUE       RW      0       [15:0] event address after a pointer reset
-0x058    XID_LOAD_VALUE        RW      0       [11:0] local crossing ID after a load
-0x060    TIMING_FAULTS         RO      0       strobes in a wrong phase
-0x064    LATE_REQUESTS         RO      0       requests raised late
-0x100    ALIGN_LATENCY         shadow  4       [11:0]
-0x104    HOT_THRESHOLD         shadow  0x10000 [16:0]
-0x108    LINK_CTRL             shadow  0       [0] AUTO_MASK_EN, [1] STUCK0_MASK_EN
-0x10C    BUSY_HOLD             shadow  0       [15:0] cycles
-0x110    MINBIAS_FACTOR        shadow  0       [23:0]
-0x114    INTERACTION_MASK_LO   shadow  0       classes 31 to 0
-0x118    INTERACTION_MASK_HI   shadow  0       classes 63 to 32
-0x11C    MIN_GAP               shadow  0       [11:0] slots
-0x120    BUCKET0_SIZE          shadow  0       [11:0]
-0x124    BUCKET0_PERIOD        shadow  0       [15:0] crossings, 0 disables
-0x128    BUCKET1_SIZE          shadow  0       [11:0]
-0x12C    BUCKET1_PERIOD        shadow  0       [15:0] crossings, 0 disables
-0x130    PAST_WINDOW           shadow  0       [10:0] crossings
-0x134    FUTURE_WINDOW         shadow  0       [10:0] crossings
-0x138    AGE_LIMIT             shadow  0       [15:0] units of 256 crossings, 0 disables
-0x140+4c NOFIRE[c]             shadow  0       [15:0] no-fire word of channel ``c``
-0x180+4g GROUP_MASK[g]         shadow  0       partitions of luminosity group ``g``
-=======  ====================  ======  ======  =========================================================
+========  ====================  ======  ==========  =========================================================
+Offset    Name                  Access  Reset       Content
+========  ====================  ======  ==========  =========================================================
+0x000     ID                    RO      0x54540100
+0x004     PARAMS                RO      build       build parameters, layout below
+0x00C     STATUS                RO      0           [0] locked, [1] running, [2] swap pending, [3] swap
+                                                    busy, [4] snapshot pending, [5] snapshot busy, [6]
+                                                    luminosity swap pending, [7] luminosity busy, [8]
+                                                    pointer reset pending, [9] crossing-ID load pending,
+                                                    [10] active luminosity table (see Live registers)
+0x010     IRQ_STATUS            W1C     0           sticky fault bits (table below)
+0x014     IRQ_ENABLE            RW      0           ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE
+0x018     XNUM                  RO      0           current port crossing number
+0x01C     XID                   RO      0           [11:0] local crossing ID, [31:16] event address
+0x040     SWAP_AT               RW      0           configuration swap request
+0x044     SNAP_AT               RW      0           snapshot request
+0x048     LUMI_SWAP_AT          RW      0           luminosity swap request
+0x04C     PTR_RESET_AT          RW      0           pointer reset request
+0x050     XID_LOAD_AT           RW      0           crossing-ID load request
+0x054     EVT_RESET_VALUE       RW      0           [15:0] event address after a pointer reset
+0x058     XID_LOAD_VALUE        RW      0           [11:0] local crossing ID after a load
+0x060     TIMING_FAULTS         RO      0           strobes in a wrong phase
+0x064     LATE_REQUESTS         RO      0           requests raised late
+0x100     ALIGN_LATENCY         shadow  4           [11:0]
+0x104     HOT_THRESHOLD         shadow  0x10000     [16:0]
+0x108     LINK_CTRL             shadow  0           [0] AUTO_MASK_EN, [1] STUCK0_MASK_EN
+0x10C     BUSY_HOLD             shadow  0           [15:0] cycles
+0x110     MINBIAS_FACTOR        shadow  0           [23:0]
+0x114     INTERACTION_MASK_LO   shadow  0           classes 31 to 0
+0x118     INTERACTION_MASK_HI   shadow  0           classes 63 to 32
+0x11C     MIN_GAP               shadow  0           [11:0] slots
+0x120     BUCKET0_SIZE          shadow  0           [11:0]
+0x124     BUCKET0_PERIOD        shadow  0           [15:0] crossings, 0 disables
+0x128     BUCKET1_SIZE          shadow  0           [11:0]
+0x12C     BUCKET1_PERIOD        shadow  0           [15:0] crossings, 0 disables
+0x130     PAST_WINDOW           shadow  0           [10:0] crossings
+0x134     FUTURE_WINDOW         shadow  0           [10:0] crossings
+0x138     AGE_LIMIT             shadow  0           [15:0] units of 256 crossings, 0 disables
+0x140+4c  NOFIRE[c]             shadow  0           [15:0] no-fire word of channel ``c``
+0x180+4g  GROUP_MASK[g]         shadow  0           partitions of luminosity group ``g``
+========  ====================  ======  ==========  =========================================================
 
 ``PARAMS`` is ``[4:0]`` N_CHANNELS, ``[14:8]`` N_CLASSES, ``[19:16]`` log2 N_TOKENS, ``[29:24]``
 ALIGN_DEPTH.

@@ -48,160 +48,157 @@ Constraints
 
 ``syn/constraints.sdc`` serves the block and any unit used as a top.
 
-===================================  ==========================
+===================================  ============================================================
 Constraint                           Value
-===================================  ==========================
+===================================  ============================================================
 clock ``clk`` on ``clk_i``           2,778 ps
 clock uncertainty, setup and hold    50 ps
-input delay, every data input        800 ps max, 50 ps min
-output delay, every output           800 ps max, 50 ps min
+port clock ``clk_ports``             virtual, 2,778 ps, source latency 150 ps
+input delay, every input             800 ps max, 50 ps min, against ``clk_ports``
+output delay, every output           800 ps max, 50 ps min, against ``clk_ports``
 input driving cell                   ``BUFx2_ASAP7_75t_R``
 output load                          4 fF
-``rst_ni``                           no input delay, false path
-===================================  ==========================
+===================================  ============================================================
 
 The interface specification gives no port budgets. We assume that the logic outside the block
 uses at most 800 ps of the cycle on either side of a port, which leaves 1,128 ps for a path from
-an input to an output. The reset net has no buffer tree before placement, so it gets no input
-delay and its recovery and removal checks are left to the chip's reset tree.
+an input to an output, and that it holds its outputs for at least 50 ps.
+
+The budgets count from the clock as it reaches a register on the far side of the port. That
+register sits on the same clock tree as the registers inside, so the ports are timed against a
+virtual copy of ``clk`` that arrives 150 ps after ``clk_i``, the insertion delay we assume for the
+tree. Before clock-tree synthesis ``clk`` carries the same 150 ps as an ideal latency, so the
+estimate cancels out. After it the propagated tree replaces the estimate for the registers inside.
+Without this, a port path would see the launch at the ideal edge and the capture after the whole
+tree, and the 50 ps minimum delay would turn into a hold requirement of about 200 ps on every
+input.
+
+The unit trees of the first layout runs (``tt_cmd`` and ``tt_regs``) have insertion delays of
+83 to 121 ps at the fast corner and 150 to 210 ps at the slow one. At the fast corner a port path
+is therefore credited 29 to 67 ps more than a far-side register on a tree of that size would
+give. The layout results below list the runs with an early latency of 80 ps for the hold checks,
+which did not get through the hold repair, so the completed runs use the single latency.
+
+``rst_ni`` has the same budgets as the data inputs, so its recovery and removal checks are timed
+on the buffered reset net after placement. ``syn/sta.tcl`` sets a false path from it for ``make
+synth`` alone, because the reset net has no buffer tree before placement.
 
 Cells and macros
 ----------------
 
-Cell count per unit (``make synth``). The area is standard-cell area and leaves out the macros.
+Standard cells and RAM macros per unit at the default size (``make synth``, commit 0824b44):
 
-=================  ==============  ======  ==============  ==========================
-Unit               Standard cells  Flops   Area (µm²)      RAM macros
-=================  ==============  ======  ==============  ==========================
-``tt_regs``        9,407           1,636   1,324.0         none
-``tt_link_rx``     136,713         23,748  19,775.0        none
-``tt_class``       54,753          8,931   7,690.7         24 ``fakeram7_64x256``
-``tt_prescale``    18,981          4,023   2,955.7         2 ``fakeram7_64x256``
-``tt_cmd``         9,123           1,961   1,416.2         2 ``fakeram_256x64``
-``tt_token``       8,131           1,588   1,224.4         4 ``fakeram7_2048x39``
-``tt_history``     11,502          2,581   1,773.3         1 ``fakeram7_64x256``
-``tt_lumi``        39,220          7,196   5,680.7         8 ``fakeram7_2048x39``
-top level          19              0       1.9             none
-total              287,849         51,664  41,841.9        41
-=================  ==============  ======  ==============  ==========================
+=================  ==============  ===========================================
+Unit               Standard cells  RAM macros
+=================  ==============  ===========================================
+``tt_regs``        9,624           none
+``tt_link_rx``     137,723         none
+``tt_class``       31,822          26 ``fakeram7_64x256``
+``tt_prescale``    19,000          2 ``fakeram7_64x256``
+``tt_cmd``         9,166           2 ``fakeram_256x64``
+``tt_token``       8,171           4 ``fakeram7_2048x39``
+``tt_history``     12,249          1 ``fakeram7_64x256``
+``tt_lumi``        39,141          8 ``fakeram7_2048x39``
+top level          19              none
+total              266,915         43
+=================  ==============  ===========================================
 
-RAM macros used (``make synth``):
-
-======================  =====
-Macro                   Count
-======================  =====
-``fakeram7_64x256``     27
-``fakeram7_2048x39``    12
-``fakeram_256x64``      2
-======================  =====
+The 43 macros are 29 ``fakeram7_64x256``, 12 ``fakeram7_2048x39`` and 2 ``fakeram_256x64``.
+``tt_class`` keeps its lane tables and its glitch counters behind ``tt_ram_sp`` with
+``FORCE_MACROS``, so they are macros at every size.
 
 A large share of the cells sits in event counters with their snapshot copies and in the
-alignment slots. The RTL holds these arrays in flops rather than behind ``tt_ram_sp``. Unit runs
-at the default size keep the sub-units and show where the cells of the three largest units go
-(``make synth SYNTH_TOP=<unit>``):
+alignment slots, which the RTL holds in flops. Earlier unit runs at the default size
+(``make synth SYNTH_TOP=<unit>``) show where the cells of the largest units go:
 
-====================================  ==============  ======  ===============================================
-Sub-unit                              Standard cells  Flops   Main content
-====================================  ==============  ======  ===============================================
-``tt_link_rate``                      44,180          6,051   a 17-bit rate counter for each of the 256 word
-                                                              bits, and the flag vectors
-``tt_link_csr``                       28,100          5,714   32-bit fault counters of five kinds for 16
-                                                              channels, with snapshot copies
-``tt_link_channel``, 16 instances     3,804 to 3,848  658     32 alignment slots of 17 bits each, per
-                                      each            each    channel
-``tt_lumi_inputs``                    34,162          6,212   48-bit clean-match counters of 64 classes,
-                                                              with snapshot copies
-``tt_class_busy``                     13,739          2,755   busy filters and 32-bit glitch counters of
-                                                              32 partitions, with snapshot copies
-``tt_class_lane``, 8 instances        2,990 each      548     the lane logic, each lane with three
-                                                      each    ``fakeram7_64x256``
-``tt_class`` outside its sub-units    19,689          1,792   the rest of the class unit
-====================================  ==============  ======  ===============================================
+====================================  ==============  ===============================================
+Sub-unit                              Standard cells  Main content
+====================================  ==============  ===============================================
+``tt_link_rate``                      44,180          a 17-bit rate counter for each of the 256 word
+                                                      bits, and the flag vectors
+``tt_link_csr``                       28,100          32-bit fault counters of five kinds for 16
+                                                      channels, with snapshot copies
+``tt_link_channel``, 16 instances     3,804 to 3,848  32 alignment slots of 17 bits each, per
+                                      each            channel
+``tt_lumi_inputs``                    34,162          48-bit clean-match counters of 64 classes,
+                                                      with snapshot copies
+``tt_class_busy``                     8,517           busy filters of 32 partitions, the glitch
+                                                      counters being in one macro
+``tt_class_lane``, 8 instances        1,230 each      the lane logic, each lane with three
+                                                      ``fakeram7_64x256``
+``tt_class`` outside its sub-units    17,587          the rest of the class unit
+====================================  ==============  ===============================================
+
+The ``tt_link_rx`` and ``tt_lumi`` rows come from the RTL before this note's last revision of
+``tt_class``, the ``tt_class`` rows from the present RTL.
 
 Timing
 ------
 
-Summary (``make synth``):
+Summary of the block at the default size (``make synth``, commit 0824b44):
 
-=====  ======  ===========  ====================  ===================================
-Check  Corner  Worst slack  Total negative slack  Failing endpoints, in either corner
-=====  ======  ===========  ====================  ===================================
-setup  WC      962.1 ps     0                     0
-hold   BC      -47.7 ps     -153,676.3 ps         19,252
-=====  ======  ===========  ====================  ===================================
+=====  ======  ===========  ====================  ===================
+Check  Corner  Worst slack  Total negative slack  Failing endpoints
+=====  ======  ===========  ====================  ===================
+setup  WC      1,019.4 ps   0                     0
+hold   BC      -71.8 ps     -216,754.5 ps         20,285
+=====  ======  ===========  ====================  ===================
 
-No setup path fails, so this run gives no reason to change the pipeline. The worst path overall
-runs from ``u_cmd/u_resp.accept_valid_q`` through 19 cells to ``prdata_o[31]`` and arrives at
-965.9 ps, before the 800 ps output budget.
+No setup path fails, so this run gives no reason to change the pipeline. Hold is checked here
+with an ideal clock and is repaired by the flow after clock-tree synthesis. The layout runs below
+show the result of that repair.
 
-Worst register-to-register setup path into each unit (``make synth``):
+Worst slack into each unit (``make synth``, commit 0824b44):
 
-===============  ===========  ======  ==========================================  ============================================
-Unit             Slack (ps)   Levels  Startpoint                                  Endpoint
-===============  ===========  ======  ==========================================  ============================================
-``tt_regs``      1,727.1      12      ``u_regs/u_timebase.req_late_count_o``      ``u_regs/late_requests_q[31]``
-``tt_link_rx``   1,689.8      16      ``u_regs/u_timebase.marker_o[65]``          ``u_link_rx/u_rate.hot_o[120]``
-``tt_class``     1,789.0      13      ``u_link_rx/aligned_o[592]``                ``u_class/u_busy.count_q[799]``
-``tt_prescale``  1,627.6      16      ``u_cmd/decision_o[60]``                    ``u_prescale/mb_accepted_q[47]``
-``tt_cmd``       1,806.0      10      ``u_cmd/count_q[256]``                      ``u_cmd/count_q[287]``
-``tt_token``     1,748.5      12      ``u_token/result_source_q[0]``              ``u_token/u_regs.duplicate_q[95]``
-``tt_history``   1,694.8      13      ``u_regs/u_timebase.phase_o[1]``            ``u_history/interactions_q[15]``
-``tt_lumi``      1,873.7      13      ``u_lumi/u_acc.scrub_bin_q[1]``             table 1 macro of ``u_lumi/u_acc``
-===============  ===========  ======  ==========================================  ============================================
-
-The tightest path after a RAM read is in ``tt_token``. The phase-8 age check compares the row
-read from the token state RAM with the age window, and its result loads the stale FIFO in the
-same cycle (15 levels, 1,791.3 ps slack, ``make synth``). The path holds the compare and the FIFO
-write select but no add, because the stale counter counts from the registered ``stale_event_q``
-a cycle later.
-
-Every failing hold path fails by less than the 50 ps clock uncertainty, so with no uncertainty the
-worst hold slack is +2.3 ps. The worst ones run from ``u_cmd/decision_o`` straight into the
-record RAM of ``u_history`` and arrive at 52.3 ps, against the macro's 50 ps hold time and the
-uncertainty. The flow repairs hold after clock tree synthesis, which is where these paths are
-meant to be fixed.
-
-The netlist has 78 pins over the 320 ps slew limit and none over the capacitance limit. All 78 are
-pins on the ``phase[0]`` and ``phase[2]`` nets, each driven by an ``INVx1`` inside ``tt_regs``
-and loaded in every unit. ABC cannot buffer across the kept unit boundaries, and the flow's design
-repair after global placement buffers such nets.
+===============  ===============  =====================  ===============
+Unit             Setup WC (ps)    Register to register   Hold BC (ps)
+                                  setup WC (ps)
+===============  ===============  =====================  ===============
+``tt_regs``      1,700.5          1,771.5                -65.8
+``tt_link_rx``   1,691.7          1,691.7                -71.8
+``tt_class``     1,462.6          1,884.1                -70.3
+``tt_prescale``  1,661.9          1,661.9                -40.6
+``tt_cmd``       1,653.6          1,732.5                -63.4
+``tt_token``     1,436.2          1,667.3                -36.9
+``tt_history``   1,365.9          1,787.4                -53.9
+``tt_lumi``      1,801.7          1,801.7                -65.9
+===============  ===============  =====================  ===============
 
 Unit runs at reduced size
 -------------------------
 
-Each unit was synthesized and timed as its own top with ``make synth SYNTH_TOP=<unit>
-TT_SIZE=reduced``. This uses the same configuration and constraints as the block at the smallest
-sizes of the interface specification (4 channels, 16 classes, 256 tokens, alignment depth 4). The
-unit ports get the block's port budgets, so the port-to-register figures are a convention for a
-layout trial and not a budget derived from the block.
+Each unit can be synthesized and timed as its own top with ``make synth SYNTH_TOP=<unit>
+TT_SIZE=reduced``, with the same configuration and constraints as the block at the smallest sizes
+of the interface specification (4 channels, 16 classes, 256 tokens, alignment depth 4). The unit
+ports get the block's port budgets, so the port-to-register figures are a convention for a layout
+trial and not a budget derived from the block.
 
-The specification gives no size limit for a layout run. We take 30,000 standard cells as the
-limit for a unit to go to a later ``make pnr`` run. This limit is our working assumption and has
-not been checked by a layout run.
+Every unit run must stay at or below 40,000 standard cells. The figures below come from unit runs
+made before the last revision of the RTL, except ``tt_class``, which was run after it:
 
-===============  ==============  =====  ======================  ===========  ==================  ==========
-Unit             Standard cells  Flops  RAM macros              Setup WC     Register-to-        Layout run
-                                                                (ps)         register WC (ps)
-===============  ==============  =====  ======================  ===========  ==================  ==========
-``tt_regs``      9,195           1,588  none                    888.5        1,803.2             yes
-``tt_link_rx``   24,693          4,189  none                    1,079.9      1,869.5             yes
-``tt_class``     53,018          9,965  none                    932.1        1,520.2             no
-``tt_prescale``  25,856          5,117  none                    1,242.4      1,740.9             yes
-``tt_cmd``       9,530           1,997  2 ``fakeram_256x64``    1,003.1      1,803.6             yes
-``tt_token``     24,897          4,637  1 ``fakeram_256x64``    543.8        1,729.2             yes
-``tt_history``   12,804          2,582  1 ``fakeram7_64x256``   1,220.1      1,945.6             yes
-``tt_lumi``      13,690          2,541  8 ``fakeram7_2048x39``  1,444.6      1,858.7             yes
-===============  ==============  =====  ======================  ===========  ==================  ==========
+===============  ==============  ======================  ===========  ==================
+Unit             Standard cells  RAM macros              Setup WC     Register-to-
+                                                         (ps)         register WC (ps)
+===============  ==============  ======================  ===========  ==================
+``tt_regs``      9,195           none                    888.5        1,803.2
+``tt_link_rx``   24,693          none                    1,079.9      1,869.5
+``tt_class``     16,496          10 ``fakeram7_64x256``  1,120.3      1,770.0
+``tt_prescale``  25,826          none                    1,276.8      1,774.9
+``tt_cmd``       9,530           2 ``fakeram_256x64``    1,003.1      1,803.6
+``tt_token``     24,897          1 ``fakeram_256x64``    543.8        1,729.2
+``tt_history``   12,804          1 ``fakeram7_64x256``   1,220.1      1,945.6
+``tt_lumi``      13,690          8 ``fakeram7_2048x39``  1,444.6      1,858.7
+===============  ==============  ======================  ===========  ==================
 
-``tt_class`` stays above the limit because its busy filter does not shrink with the class count
-(13,664 cells) and its eight class lanes keep their table rows in flops once a lane holds only two
-classes (3,875 cells each). The worst setup path of ``tt_token`` (543.8 ps) is a combinational
-path from ``bus_req_i`` to ``bus_rsp_o`` through 14 cells, which has only 1,128 ps between the two
-port budgets. In the block this path runs between ``tt_regs`` and ``tt_token`` and is covered by
-the block figures above.
+``tt_class`` came down from 53,018 cells when its lane tables and glitch counters moved into
+macros. Its 10 macros take about 15,170 µm², about twice the standard-cell area they replaced,
+and each uses 4 of its 64 rows. The worst setup path of ``tt_token`` (543.8 ps) is a
+combinational path from ``bus_req_i`` to ``bus_rsp_o`` through 14 cells, which has only
+1,128 ps between the two port budgets. In the block this path runs between ``tt_regs`` and
+``tt_token``.
 
-The whole block at the reduced size has 168,159 standard cells, 32,509 flops and 12 macros
-(``make synth TT_SIZE=reduced``). The design review (fault R9) expected 60,000 to 70,000 cells
+The whole block at the reduced size has 133,671 standard cells and 22 macros (``make synth
+TT_SIZE=reduced``, commit 8941975). The design review (fault R9) expected 60,000 to 70,000 cells
 there.
 
 Layout flow
@@ -251,6 +248,79 @@ place of ``6_final.odb`` and without parasitics, to check its commands. It count
 standard cells and 12 macros, as ``make synth TT_SIZE=reduced`` does. Every failure condition of
 ``syn/report_pnr.py`` above was exercised on a hand-made report folder.
 
+Layout results
+--------------
+
+``make pnr`` figures per unit at the reduced size, from ``syn/report_pnr.py``. Setup is taken at
+WC and hold at BC with the extracted parasitics of the routed layout. The standard cells include
+the buffers that the flow adds (hold, repair and clock tree).
+
+Completed runs (``make pnr``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL commit
+     - Standard cells
+     - Macros
+     - Core / die area (µm²)
+     - Setup WC, TNS (ps)
+     - Hold BC, TNS (ps)
+     - Router DRC
+     - Unrouted nets
+     - Run time (min)
+   * - ``tt_cmd``
+     - 3bca0f7
+     - 13,508
+     - 2
+     - 7,106 / 7,463
+     - 848.2, 0
+     - -10.3, -460.6
+     - 0
+     - 0
+     - 68.4
+   * - ``tt_regs``
+     - 3bca0f7
+     - 12,401
+     - 0
+     - 3,169 / 3,418
+     - 721.8, 0
+     - -3.5, -83.7
+     - 0
+     - 0
+     - 67.1
+
+Both runs route every net without a router DRC violation and meet setup at WC, with 721.8 ps or
+more to spare. Hold at BC fails by a few picoseconds on short register-to-register paths (the worst
+of ``tt_regs`` is a flop that feeds itself through one gate, with 7 ps of clock skew against the
+50 ps uncertainty). The flow repairs hold after clock-tree synthesis and after global route with
+the estimated parasitics, and the extracted parasitics of the routed layout then take these paths
+just below zero. ``make pnr`` therefore fails for both. Their RTL is that of commit 3bca0f7,
+before the live-register changes of ``tt_regs`` and ``tt_cmd``.
+
+Runs that stopped in clock-tree synthesis, because the hold repair reached the flow's limit of
+buffers (20 % of the instances):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Unit
+     - Hold endpoints
+     - Hold buffers inserted
+   * - port latency 80 ps early and 150 ps late, 20 ps hold margin (commits 9e5989c and 71cba55)
+     - ``tt_class``, ``tt_regs``, ``tt_cmd``
+     - 3,668, 1,643, 2,294
+     - 4,514, 2,520, 2,519
+   * - port latency 150 ps, 20 ps hold margin (commit 86e1bc4)
+     - ``tt_regs``
+     - 1,564
+     - 2,521
+
+The other six units (``tt_link_rx``, ``tt_class``, ``tt_prescale``, ``tt_token``,
+``tt_history`` and ``tt_lumi``) have no finished layout yet.
+
 Gate-level checks
 -----------------
 
@@ -262,7 +332,7 @@ Both checks fail when the netlist or the cell models are missing. They are outsi
 
 ``gate-smoke`` builds the top-level testbench with Verilator against the netlist instead of the
 RTL, with the defines of the small build, and runs the ``smoke`` test against the C reference
-model. Every flop and RAM word starts from a random value (``--x-assign unique --x-initial
+model. Every flop and RAM array starts from a random value (``--x-assign unique --x-initial
 unique``, ``+verilator+rand+reset+2``), as in the RTL tests. The build leaves out the property
 files of ``formal`` that the RTL tests bind into ``tt_token`` and ``tt_cmd_resp``, because those
 modules are flattened into their units in the netlist. The assertions inside the RTL are gone from
@@ -281,8 +351,9 @@ word starts at X. The clock and the crossing strobe run from time zero, ``rst_ni
 Neither simulation has timing. Verilator ignores the specify blocks of the cell models and Icarus
 runs without ``-gspecify``, so both are zero-delay functional runs of the netlist.
 
-Results of ``make gate`` on the netlist of ``make synth TT_SIZE=reduced`` (168,159 standard
-cells, 12 macros):
+Results of ``make gate`` on the netlist of ``make synth TT_SIZE=reduced`` of commit 56e8f11,
+the RTL before the ``tt_class`` macros and the live-register changes (168,159 standard cells,
+12 macros):
 
 ==============  ================================================================================
 Check           Result
@@ -314,4 +385,4 @@ Known limits
   hold time of 50 ps.
 * The block run has no sub-unit figures. They come from unit runs, where the kept sub-unit
   boundaries limit optimization, so a unit's total there differs a little from the block run.
-* No layout has been run, and the layout limit above is unconfirmed.
+* The layout runs so far cover the units listed in the layout results.

@@ -245,11 +245,10 @@ filter, STATUS bits and the shadow registers taken through a swap.
 Results
 -------
 
-We ran ``make test`` and ``make test-long`` once on the RTL of this repository. ``make test``
-passed its 56 unit tests and 45 top-level tests in 8 min 39 s on a shared 8-core machine, where
-other jobs kept the load between 15 and 19, so it is not a figure for quiet cores. The four
-Verilator builds take most of that time. ``make test-long`` passed in 7 min 14 s, of which the
-simulation took 299 s.
+``make test`` was run in the CI run of commit 642efb9 and passed its 58 unit tests and 65
+top-level tests, every one from a random initial state. ``make test-long`` was run on commit
+ddeb283, whose RTL and testbench are those of 642efb9 but for the ``meet`` test, and passed in
+313 s of simulation.
 
 .. list-table::
    :header-rows: 1
@@ -259,24 +258,24 @@ simulation took 299 s.
      - Figure
      - Make target
    * - command word 27 cycles after its aligned input, in every crossing
-     - 479,906 of 479,906 slots carry the aligned ID of crossing ``n-4`` and match the model,
-       ``cmd_valid_o`` low in the 3,840,832 other cycles
+     - 738,457 of 738,457 slots carry the aligned ID of crossing ``n-4`` and match the model,
+       ``cmd_valid_o`` low in the 5,909,901 other cycles
      - ``make test``
    * -
-     - 1,002,339 of 1,002,339 slots, 8,018,742 other cycles
+     - 1,002,354 of 1,002,354 slots, 8,018,867 other cycles
      - ``make test-long``
    * - response issued within ``4(k+1)`` crossings
-     - 30,828 responses, the largest ``k`` 250 issued after 272 crossings (bound 1,004), smallest
+     - 31,134 responses, the largest ``k`` 250 issued after 272 crossings (bound 1,004), smallest
        margin 0 crossings (``k = 0``, delay 4), none after slot ``a+4+3k``
      - ``make test``
    * -
      - 122,494 responses, largest ``k`` 10, smallest margin 0 crossings (``k = 0``)
      - ``make test-long``
    * - ``FREE_COUNT + ALLOCATED_COUNT = N_TOKENS``
-     - 61 quiet points, each also with ``FREE_COUNT`` equal to the model
+     - 81 quiet points, each also with ``FREE_COUNT`` equal to the model
      - ``make test``
    * -
-     - 21 quiet points over 1,002,343 crossings and 429,771 Initiates, 12,822 stale tokens
+     - 21 quiet points over 1,002,358 crossings and 429,771 Initiates, 12,822 stale tokens
        reclaimed
      - ``make test-long``
    * - every frame with a bad CRC discarded and counted
@@ -284,12 +283,17 @@ simulation took 299 s.
        ``CRC_ERRORS``, no Initiate from a corrupted crossing (default and small)
      - ``make test``
    * - no trigger reaches a busy partition
-     - 149,991 Initiates checked against the filtered ``busy_i`` history, 7,699 of them while a
-       partition was held busy by the filter with its line low, 10,518 glitches counted
+     - 185,864 Initiates checked against the filtered ``busy_i`` history, 12,372 of them while a
+       partition was held busy by the filter with its line low, 11,090 glitches counted
      - ``make test``
    * - sticky bits and ``irq_o``
      - 18 cases per build covering all 13 fault bits other than hot and stuck, and the hot and
-       stuck bits at two window ends in ``rates``
+       stuck bits at two window ends in ``rates``. ``irq_o`` compared with the model in 6,649,190
+       cycles, 186,539 of them high
+     - ``make test``
+   * - every register read predicted
+     - 117,743 of 117,751 APB reads compared with the model, 75,886 of them live registers. The
+       other 8 are in the four ``smoke`` runs
      - ``make test``
    * - shadow registers effective from their swap crossing
      - 17 of 20 register groups in ``shadow`` and the other 3 in ``rates``

@@ -51,6 +51,8 @@ strobe every ninth cycle.
   a scrub of stale bins, and per-class input counters.
 - APB4 register port, shadowed run configuration applied at a programmed crossing, snapshots,
   pointer reset and crossing-ID load at programmed crossings, sticky fault bits and an interrupt.
+  Live counts change only at crossing boundaries, and the sticky bits of a crossing's events are
+  set together two crossings later, so every register read is predictable to the cycle.
 
 The ports, timing, formats, register map and every rule that verification needs are in
 [doc/interface.rst](doc/interface.rst). The software register header is
@@ -63,12 +65,16 @@ The ports, timing, formats, register map and every rule that verification needs 
 | `rtl/` | RTL and the file list `tattler_tcu.f` |
 | `dv/tb/` | top-level testbench, against the C reference model over DPI-C |
 | `dv/model/` | C reference model and its self-test |
-| `dv/unit/` | unit testbenches of `tt_token` and `tt_link_rx` |
-| `dv/mutants/` | mutant table |
+| `dv/unit/` | unit testbenches of `tt_token` and `tt_link_rx`, with their shared helpers |
+| `dv/gate/` | testbench of the netlist started from X |
+| `dv/coverage/` | test-plan cover points, coverage exclusions and known shortfalls |
+| `dv/mutants/` | mutant table and resolutions |
+| `dv/tests/` | list of known failing tests (empty) |
 | `dv/macros/` | simulation models of the ASAP7 RAM macro ports |
+| `formal/` | SymbiYosys proofs and their concurrent SVA versions |
 | `model/` | Murphi model of the token and response ordering |
 | `doc/` | specification and design notes |
-| `syn/` | OpenROAD flow configuration and constraints |
+| `syn/` | OpenROAD flow configuration, constraints and report scripts |
 | `sw/include/` | register header |
 
 ## Running
@@ -79,64 +85,80 @@ The test command, which CI runs, is:
 
 It runs `make lint` (Verilator `-Wall` and slang), `make elab` (Yosys: no latch, loop, undriven
 or multiply driven net), `make model-selftest`, `make test` (unit and top-level tests at the
-default size and at the ends of the parameter ranges) and `make mutants`, and prints
-`N passed, N failed`. Verilator 5.052, slang, Yosys 0.69, Python 3 and gcc are needed.
-`make test-long` runs the 10^6-crossing token test, `make model` the Murphi model and
-`make synth` the synthesis run. These three are not part of CI.
+default size and at the ends of the parameter ranges, every one from a random initial state),
+`make coverage`, `make formal` and `make mutants`, and prints `N passed, N failed`. Verilator
+5.052, slang, Yosys 0.69 with SymbiYosys, Python 3 and gcc are needed.
+
+These targets run outside CI:
+
+| Target | What it does | Last run |
+| --- | --- | --- |
+| `make test-long` | the 10^6-crossing token test | commit ddeb283 |
+| `make model` | the Murphi model (Rumur) | before commit 56e8f11, on the same model |
+| `make synth` | synthesis and timing of the whole block | commit 0824b44 (default size), 8941975 (reduced size) |
+| `make pnr` | layout of each unit at the reduced size | see the results below |
+| `make gate` | the reduced netlist against the model in Verilator, and from X in Icarus | see the results below |
 
 ## Measured results
 
 Each figure names the make target that measured it. The targets are the requirements' figures.
+`make test`, `make coverage`, `make formal` and `make mutants` are from the CI run of commit
+642efb9 (`.ci/run` in a fresh clone with an empty HOME).
 
 | Target | Result | Measured by |
 | --- | --- | --- |
-| Command exactly 3 crossings (27 cycles) after aligned input | 1,002,339 of 1,002,339 slots in the long run carry the aligned ID of crossing n-4, and every slot of every other test | `make test-long`, `make test` |
-| Every valid response issued in order within 4(k+1) crossings | 247 of 247 responses within their bound with up to 250 entries ahead; smallest margin 0 crossings at k = 0 | `make test` (`resp_bound`) |
-| Free plus outstanding tokens equal 4,096 after 10^6 random crossings with faults | 1,002,343 crossings, 429,771 Initiates, 12,822 stale tokens reclaimed, free plus allocated equal to 4,096 and FREE_COUNT equal to the model at all 21 checks | `make test-long` |
-| Every injected 1- to 3-bit frame error detected, none fires a class | 14,234 corrupted frames injected, 14,234 counted, no Initiate in a corrupted crossing | `make test` (`crc`) |
-| Tests | 47 top-level tests (default, small, narrow and wide builds) and 56 unit tests pass | `make test` |
-| Code coverage, target 90% of lines and branches | 99.0% of lines, 98.4% of branches | `make coverage` |
-| Test-plan cover points | 15 of 28 hit (see known issues) | `make coverage` |
+| Command exactly 3 crossings (27 cycles) after aligned input | 738,457 of 738,457 slots in `make test` and 1,002,354 of 1,002,354 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle | `make test`, `make test-long` |
+| Every valid response issued in order within 4(k+1) crossings | 247 (default) and 246 (small) responses within their bound with up to 250 entries ahead, smallest margin 0 crossings at k = 0; 122,494 in the long run | `make test` (`resp_bound`), `make test-long` |
+| Free plus outstanding tokens equal 4,096 after 10^6 random crossings with faults | 1,002,358 crossings, 429,771 Initiates, 12,822 stale tokens reclaimed, free plus allocated equal to 4,096 and FREE_COUNT equal to the model at all 21 checks | `make test-long` |
+| Every injected 1- to 3-bit frame error detected, none fires a class | 14,234 corrupted frames injected per build, 14,234 counted, no Initiate in a corrupted crossing | `make test` (`crc`) |
+| Tests | 65 top-level tests (default, small, narrow and wide builds) and 58 unit tests pass, each from a random initial state | `make test` |
+| Registers and `irq_o` against the model | 117,743 of 117,751 APB reads compared (75,886 of them live registers), `irq_o` compared in 6,649,190 cycles | `make test` |
+| Code coverage, target 90% of lines and branches | 99.2% of lines, 98.8% of branches | `make coverage` |
+| Test-plan cover points | 30 of 30 hit | `make coverage` |
 | Formal proofs | token conservation and ownership (8 and 16 tokens), response ordering, unbounded by k-induction; covers reached | `make formal` |
-| Mutants | 30 drawn; 26 killed, 1 proved equivalent with eqy (M19), 1 waived (M22), 2 survivors listed below (M10, M26) | `make mutants` |
+| Mutants | 30 in the table (M04 and M23 left it with their lines, M31 and M32 were drawn for them); 28 killed, 1 proved equivalent with eqy (M19), 1 waived (M22) | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
-| Synthesis at 360 MHz, slow corner, before placement | 287,849 cells, 41 RAM macros, worst setup slack +962.1 ps | `make synth` |
+| Synthesis at 360 MHz, slow corner, before placement | 266,915 cells, 43 RAM macros, worst setup slack +1,019.4 ps (commit 0824b44) | `make synth` |
+| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_cmd` and `tt_regs` (RTL of commit 3bca0f7): routed, 0 DRC violations, setup +848.2 and +721.8 ps at WC, hold -10.3 and -3.5 ps at BC, so `make pnr` fails for both; the other six units not yet laid out (see known issues) | `make pnr` |
+| Netlist of the reduced block | `smoke` passes against the model (2,681 slots, 323 records), and every control output is known in the 600 cycles after reset from X (netlist of commit 56e8f11) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
-are tested at their ends by the small, narrow and wide builds of `make test`. The synthesis
-results per unit and at reduced sizes are in [doc/synthesis.rst](doc/synthesis.rst), and the
-verification plan in [doc/verification.rst](doc/verification.rst).
+are tested at their ends by the small, narrow and wide builds of `make test`. The synthesis and
+layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verification plan in
+[doc/verification.rst](doc/verification.rst) and the coverage in
+[doc/coverage.rst](doc/coverage.rst).
 
 ## Known issues
 
-- Test-plan cover points: 15 of the 28 points in `dv/coverage/cover_points.txt` are hit
-  (`make coverage`). Twelve have no cover property yet (the cases of the specification's
-  "Requests that meet" table, an empty free list, a used-up history credit, a full stale FIFO),
-  and `tt_cmd.all_vetoes` is never hit. The check is listed in
-  `dv/coverage/known_shortfalls.txt` and does not fail the run.
-- Mutants M10 (`tt_regs`, the read-back decode of NOFIRE) and M26 (`tt_token`, the compare that
-  detects a wrapped stale window) survive `make mutants`. No test reads NOFIRE back over APB, and
-  no test runs the age scan while AGE_LIMIT is above the coarse crossing number. Both are listed
-  in `dv/mutants/resolutions.tsv` as known issues and reported without failing the run; each
-  needs its test. M22 (reverse rotation of the return arbiter) is waived there, because the
-  specification leaves the rotation free.
-- The C model does not predict IRQ_STATUS, STATUS, XNUM and the live counts. The testbench checks
-  the sticky bits and STATUS from the specification itself, so `irq_o` has no model comparison.
+- Layout: `make pnr` fails for `tt_cmd` and `tt_regs`, the only units laid out to the end so
+  far. Both route cleanly and meet setup, but miss hold at BC by 10.3 and 3.5 ps on short
+  register-to-register paths once the routed parasitics are extracted. A second attempt at each,
+  with a 20 ps hold margin in the flow's repair, stopped in clock-tree synthesis at the flow's
+  limit of hold buffers. `tt_link_rx`, `tt_prescale`, `tt_token`, `tt_history`, `tt_lumi` and
+  `tt_class` (now 16,496 cells, under the 40,000-cell limit) have no finished layout yet.
+- The unit layouts time the ports against a virtual clock that reaches the far-side registers
+  150 ps after `clk_i`. The unit trees measured 83 to 121 ps at the fast corner, so a port hold
+  path is credited up to 67 ps more than a register on a tree of that size would give. A run
+  with an early latency of 80 ps for hold, and one with a 20 ps hold margin, both needed more hold
+  buffers after clock-tree synthesis than the flow inserts (20 % of the instances).
+- `make gate` last ran on the netlist of commit 8941975, before the live-register and sticky-bit
+  changes of `tt_regs`, `tt_token`, `tt_cmd` and `tt_history`.
+- `make ci` took 33 minutes in the CI run of commit 642efb9, above its 30-minute aim, on
+  a machine that was also running two layouts and a netlist build.
+- M22 (reverse rotation of the return arbiter) is waived in `dv/mutants/resolutions.tsv`, because
+  the specification leaves the rotation free.
 - The token proofs run at pools of 8 and 16 tokens, below the build range, through
   `TT_N_TOKENS`, because the ownership invariant grows with the square of the pool. Their
   concurrent SVA versions (`formal/*_sva.sv`) run in every top-level test and in the `tt_token`
   unit tests at the build sizes.
 - The Murphi model checks the crossing-level order of events, not the cycle-level schedule of the
   token state RAM.
-- `make pnr` and the gate-level test of the netlist from X in Icarus have not been run. Before
-  placement, hold fails by up to 47.7 ps on 19,252 endpoints at the fast corner (all within the
-  50 ps clock uncertainty), left to the hold repair after clock-tree synthesis. `tt_class` at the
-  reduced size (53,018 cells) is above the 30,000-cell size assumed for a unit layout run.
-- The block is larger than planned: 287,849 cells at the default size, most of them in flop
+- The cycle timing of the live registers and of `irq_o` is checked against the C model alone. The
+  phase tables by which `tt_regs` assigns each fault to its crossing are derived by hand from the
+  source pipelines and guarded by the assertion `fault_in_known_phase`.
+- Verilator gives every word of one RAM array the same random initial value, so a word read before
+  it is written is not tested with a value of its own.
+- The block is larger than planned: 266,915 cells at the default size, most of them in flop
   counters with snapshot copies and in the per-bit rate monitors (`make synth`).
-- `make ci` takes longer than the ten-minute aim for the first three checks, because it also runs
-  coverage, formal and 30 mutant builds.
-- The one-hot phase copy is repeated in several units (`tt_cmd`, `tt_prescale`, `tt_lumi`,
-  `tt_token`), where one shared module would serve.
-- The model assumes `busy_i` low before crossing 0. With `BUSY_HOLD` above about 9,200 cycles a
-  busy line before crossing 0 could hold a partition busy into the first running crossings.
+- The `pragma diagnostic` waivers around the unused binary phase output in `tt_prescale` and
+  `tt_lumi` stop Verible from formatting those two files.
