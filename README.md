@@ -51,8 +51,8 @@ strobe every ninth cycle.
   a scrub of stale bins, and per-class input counters.
 - APB4 register port, shadowed run configuration applied at a programmed crossing, snapshots,
   pointer reset and crossing-ID load at programmed crossings, sticky fault bits and an interrupt.
-  Live counts change only at crossing boundaries, and the sticky bits of a crossing's events are
-  set together two crossings later, so every register read is predictable to the cycle.
+  Live counts change only at crossing boundaries, and the sticky bits of the events of one
+  crossing are set together at the start of the second crossing after it.
 
 The ports, timing, formats, register map and every rule that verification needs are in
 [doc/interface.rst](doc/interface.rst). The software register header is
@@ -94,7 +94,7 @@ These targets run outside CI:
 | Target | What it does | Last run |
 | --- | --- | --- |
 | `make test-long` | the 10^6-crossing token test | commit ddeb283 |
-| `make model` | the Murphi model (Rumur) | before commit 56e8f11, on the same model |
+| `make model` | the Murphi model (Rumur) | commit ddeb283 |
 | `make synth` | synthesis and timing of the whole block | commit 0824b44 (default size), 8941975 (reduced size) |
 | `make pnr` | layout of each unit at the reduced size | see the results below |
 | `make gate` | the reduced netlist against the model in Verilator, and from X in Icarus | see the results below |
