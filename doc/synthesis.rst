@@ -317,9 +317,19 @@ buffers (20 % of the instances):
      - ``tt_regs``
      - 1,564
      - 2,521
+   * - port latency 150 ps, no hold margin (commit 7d098b2)
+     - ``tt_class``
+     - 2,764
+     - 4,512
 
-The other six units (``tt_link_rx``, ``tt_class``, ``tt_prescale``, ``tt_token``,
-``tt_history`` and ``tt_lumi``) have no finished layout yet.
+In the last ``tt_class`` run the worst hold slack before repair was -250.7 ps, at flops that take
+port inputs (``res_d``, ``bad_q``). Its die is sized for ten macros, so its clock tree is deeper
+than those of ``tt_cmd`` and ``tt_regs`` and reaches these flops well after the 150 ps of the port
+clock. After 4,512 buffers the worst hold slack was still -114.9 ps. A port latency taken from
+the unit's own tree, or fewer, larger macros for the class lanes, are the next things to try.
+
+The other units (``tt_link_rx``, ``tt_prescale``, ``tt_token``, ``tt_history`` and ``tt_lumi``)
+have no finished layout yet.
 
 Gate-level checks
 -----------------
