@@ -361,27 +361,23 @@ word starts at X. The clock and the crossing strobe run from time zero, ``rst_ni
 Neither simulation has timing. Verilator ignores the specify blocks of the cell models and Icarus
 runs without ``-gspecify``, so both are zero-delay functional runs of the netlist.
 
-Results of ``make gate`` on the netlist of ``make synth TT_SIZE=reduced`` of commit 56e8f11,
-the RTL before the ``tt_class`` macros and the live-register changes (168,159 standard cells,
-12 macros):
+``make gate`` ran end to end, with the options above, on the netlist of ``make synth
+TT_SIZE=reduced`` of commit 8941975 (133,671 standard cells, 22 macros). That RTL has the
+``tt_class`` macros but not the live-register and sticky-bit changes of ``tt_regs``, ``tt_token``,
+``tt_cmd`` and ``tt_history``.
 
 ==============  ================================================================================
 Check           Result
 ==============  ================================================================================
 ``gate-reset``  passes: 600 cycles checked after the release, none with an X or Z on the nine
                 outputs
-``gate-smoke``  passes (seed 1): 2,685 crossings, 2,681 command slots and 323 records compared
-                with the model, 352 of 354 APB reads predicted, 323 Initiates, no error
+``gate-smoke``  passes (seed 1): 2,694 command slots and 323 records compared with the model,
+                352 of 354 APB reads predicted, ``irq_o`` compared in 24,289 cycles, no error
 ==============  ================================================================================
 
-The smoke run took 16.5 minutes of simulation, against 0.2 s for the RTL. Verilator needed about
-25 minutes to translate the netlist into 290 MB of C++, and compiling that at ``-O0`` with two
-jobs took about 35 minutes more. In that run the testbench inherited the time unit of the cell
-models, so the time stamps in its log are 1,000 times too large. This does not change a
-zero-delay run, and ``gate-smoke`` now lists the cell models last so that the testbench keeps its
-1 ps unit. That run was translated with Verilator's ``-j 2`` and its C++ was then compiled file by
-file, which is what the present options of ``gate-smoke`` do in one step. The target with these
-options has not been run end to end.
+An earlier run on the netlist of commit 56e8f11 (168,159 standard cells) passed both checks as
+well. Its smoke test took 16.5 minutes of simulation against 0.2 s for the RTL, after about
+25 minutes of translation into 290 MB of C++ and 35 minutes of compilation at ``-O0``.
 
 To show that ``gate-reset`` can fail, a copy of its testbench that never asserts ``rst_ni`` was
 run on the same netlist. All nine outputs were X in every one of the 40 cycles it checked.

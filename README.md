@@ -120,7 +120,7 @@ Each figure names the make target that measured it. The targets are the requirem
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,915 cells, 43 RAM macros, worst setup slack +1,019.4 ps (commit 0824b44) | `make synth` |
 | Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_cmd` and `tt_regs` (RTL of commit 3bca0f7): routed, 0 DRC violations, setup +848.2 and +721.8 ps at WC, hold -10.3 and -3.5 ps at BC, so `make pnr` fails for both; `tt_class` stopped in clock-tree synthesis (hold -114.9 ps after 4,512 buffers); the other five units not yet laid out (see known issues) | `make pnr` |
-| Netlist of the reduced block | `smoke` passes against the model (2,681 slots, 323 records), and every control output is known in the 600 cycles after reset from X (netlist of commit 56e8f11) | `make gate` |
+| Netlist of the reduced block | `smoke` passes against the model (2,694 slots, 323 records), and every control output is known in the 600 cycles after reset from X (netlist of commit 8941975) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
 are tested at their ends by the small, narrow and wide builds of `make test`. The synthesis and
