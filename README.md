@@ -140,10 +140,12 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
   150 ps port clock. `tt_link_rx`, `tt_prescale`, `tt_token`, `tt_history` and `tt_lumi` have no
   finished layout yet.
 - The unit layouts time the ports against a virtual clock that reaches the far-side registers
-  150 ps after `clk_i`. The unit trees measured 83 to 121 ps at the fast corner, so a port hold
-  path is credited up to 67 ps more than a register on a tree of that size would give. A run
-  with an early latency of 80 ps for hold, and one with a 20 ps hold margin, both needed more hold
-  buffers after clock-tree synthesis than the flow inserts (20 % of the instances).
+  150 ps after `clk_i`, one figure for every unit. The trees of `tt_cmd` and `tt_regs` measured 83
+  to 121 ps at the fast corner, so their port hold paths are credited up to 67 ps more than a
+  register on a tree of that size would give, while the tree of `tt_class` arrives much later
+  than 150 ps. Runs with an early latency of 80 ps for hold together with a 20 ps hold margin,
+  and with the margin alone, needed more hold buffers after clock-tree synthesis than the flow
+  inserts (20 % of the instances).
 - `make gate` last ran on the netlist of commit 8941975, before the live-register and sticky-bit
   changes of `tt_regs`, `tt_token`, `tt_cmd` and `tt_history`.
 - `make ci` took 33 minutes in the CI run of commit 642efb9, above its 30-minute aim, on
