@@ -290,14 +290,26 @@ Completed runs (``make pnr``):
      - 0
      - 0
      - 67.1
+   * - ``tt_history``
+     - 7d098b2
+     - 13,458
+     - 1
+     - 8,542 / 8,945
+     - 729.3, 0
+     - -18.1, -90.5
+     - 0
+     - 0
+     - 53.3
 
-Both runs route every net without a router DRC violation and meet setup at WC, with 721.8 ps or
-more to spare. Hold at BC fails by a few picoseconds on short register-to-register paths (the worst
-of ``tt_regs`` is a flop that feeds itself through one gate, with 7 ps of clock skew against the
-50 ps uncertainty). The flow repairs hold after clock-tree synthesis and after global route with
-the estimated parasitics, and the extracted parasitics of the routed layout then take these paths
-just below zero. ``make pnr`` therefore fails for both. Their RTL is that of commit 3bca0f7,
-before the live-register changes of ``tt_regs`` and ``tt_cmd``.
+All three runs route every net without a router DRC violation and meet setup at WC, with
+721.8 ps or more to spare. Hold at BC fails by a few picoseconds on short paths: the worst of
+``tt_regs`` is a flop that feeds itself through one gate, with 7 ps of clock skew against the
+50 ps uncertainty, and the worst of ``tt_history`` runs from a flop into the data input of its
+record macro, whose hold time is 50 ps. The flow repairs hold after clock-tree synthesis and after
+global route with the estimated parasitics, and the extracted parasitics of the routed layout then
+take these paths just below zero. ``make pnr`` therefore fails for all three. The RTL of
+``tt_cmd`` and ``tt_regs`` is that of commit 3bca0f7, before their live-register changes, and
+that of ``tt_history`` is the present one.
 
 Runs that stopped in clock-tree synthesis, because the hold repair reached the flow's limit of
 buffers (20 % of the instances):
@@ -328,8 +340,8 @@ than those of ``tt_cmd`` and ``tt_regs`` and reaches these flops well after the 
 clock. After 4,512 buffers the worst hold slack was still -114.9 ps. A port latency taken from
 the unit's own tree, or fewer, larger macros for the class lanes, are the next things to try.
 
-The other units (``tt_link_rx``, ``tt_prescale``, ``tt_token``, ``tt_history`` and ``tt_lumi``)
-have no finished layout yet.
+The other units (``tt_link_rx``, ``tt_prescale``, ``tt_token`` and ``tt_lumi``) have no finished
+layout yet.
 
 Gate-level checks
 -----------------
