@@ -34,21 +34,16 @@ module tt_lumi
   } bus_state_e;
 
   // LOCAL PHASE
-  logic [PHASES-1:0] at_phase;
+  logic [    PHASES-1:0] at_phase;
+  logic [PHASE_BITS-1:0] phase;  // checked only
 
-  // Waiver: only the one-hot copy is used here.
-  // verilator lint_off PINCONNECTEMPTY
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wempty-output-connection"
   tt_phase_copy u_phase (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .phase_i   (phase_i),
       .at_phase_o(at_phase),
-      .phase_o   ()
+      .phase_o   (phase)
   );
-`pragma diagnostic pop
-  // verilator lint_on PINCONNECTEMPTY
 
   // BIN TABLES
   logic                        bin_read_req;
@@ -166,6 +161,7 @@ module tt_lumi
 
   // ASSERTIONS
   `TT_ASSERT(bus_ready_single, bus_rsp_o.ready |=> !bus_rsp_o.ready)
+  `TT_ASSERT(phase_copy_in_step, class_res_i.marker.valid |-> (phase == phase_i))
   `TT_ASSERT(bin_ack_when_asked, bin_read_ack |-> bin_read_req)
   `TT_ASSERT(bus_page_routed,
              bus_req_i.valid |-> (bus_req_i.addr[15] || (bus_req_i.addr[15:12] == PAGE_LUMI)))

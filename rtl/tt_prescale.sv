@@ -47,21 +47,16 @@ module tt_prescale
   } bus_state_e;
 
   // LOCAL PHASE
-  logic [PHASES-1:0] at_phase;
+  logic [    PHASES-1:0] at_phase;
+  logic [PHASE_BITS-1:0] phase;  // checked only
 
-  // Waiver: only the one-hot copy is used here.
-  // verilator lint_off PINCONNECTEMPTY
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wempty-output-connection"
   tt_phase_copy u_phase (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .phase_i   (phase_i),
       .at_phase_o(at_phase),
-      .phase_o   ()
+      .phase_o   (phase)
   );
-`pragma diagnostic pop
-  // verilator lint_on PINCONNECTEMPTY
 
   // INITIALISATION
   logic                init_done;
@@ -476,6 +471,7 @@ module tt_prescale
 `endif
 
   `TT_ASSERT(pass_in_window, pass_o |-> (|at_phase[8:5]))
+  `TT_ASSERT(phase_copy_in_step, class_res_i.marker.valid |-> (phase == phase_i))
   `TT_ASSERT(counter_ram_one_user, $onehot0({!init_done, writeback, c1_read, copy_issue}))
   `TT_ASSERT(snap_ram_one_user, $onehot0({!init_done, copy_first, copy_valid_q, bus_read_snap}))
   `TT_ASSERT(snapshot_not_overlapping, snapshot |-> !snap_busy_o)

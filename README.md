@@ -165,5 +165,3 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
   it is written is not tested with a value of its own.
 - The block is larger than planned: 266,915 cells at the default size, most of them in flop
   counters with snapshot copies and in the per-bit rate monitors (`make synth`).
-- The `pragma diagnostic` waivers around the unused binary phase output in `tt_prescale` and
-  `tt_lumi` stop Verible from formatting those two files.
