@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the
-plan. They worked concrete cases through it and reported the faults they could show. A second
-reading of the plan added the cases S1 to S3. The table keeps each fault, its fix and the test or
-run that covers it.
+The plan was reviewed before design work against the requirements alone. Concrete cases were
+worked through it, and every fault that a case could show was recorded. A second reading of the
+plan added the cases S1 to S3. The table keeps each fault, its fix and the test or run that
+covers it.
 
 Faults and fixes
 ----------------
@@ -26,7 +26,9 @@ Faults and fixes
      - A valid return marks T returned and keeps it allocated. When the response FIFO holds any
        entry, a release marker goes through the FIFO and T is freed when it reaches the head.
        Responses are checked once, on acceptance.
-     - ``tokens`` (Abort then return behind 40 queued entries), ``make model``, SVA ``response_from_fifo`` in ``tt_cmd``
+     - ``tokens`` (Abort then return behind 40 queued entries), ``make model``, SVA
+       ``marker_of_outstanding``, ``release_of_marker`` and ``issue_of_free_token`` bound into
+       ``tt_token``
    * - R2
      - A response accepted late in crossing a, with the FIFO empty, can leave at a+5 or a+6,
        because the slots already decided and the run-of-four rule allow Initiates there.
@@ -54,7 +56,10 @@ Faults and fixes
      - high
      - The crossing-ID counter is loaded at a programmed crossing. Slots are addressed by
        crossing ID and preloaded with placeholders, and an arrival-offset change counts one slip.
-     - ``reset`` (resets in mid-traffic, crossing-ID loads), ``links`` (slips of one crossing either way)
+     - ``reset`` (resets in mid-traffic, crossing-ID loads), ``links`` (slips of one crossing
+       either way). The testbench links take their IDs from the block's expected local crossing
+       ID, so they restart with the block, and a reset with links that keep counting, realigned
+       by a load, is not driven.
    * - R6
      - A second swap requested during the class-bank copy activates a bank that is half old and
        half new.
@@ -88,7 +93,8 @@ Faults and fixes
      - low
      - The record carries the DAQ command and the issued mask, not the whole action word,
        because its trigger command is always Initiate.
-     - every record compared field by field with the model in all top-level tests
+     - every record compared whole with the model, and its token, crossing ID, DAQ command and
+       mask with its Initiate, in all top-level tests
    * - R11
      - A future window of two crossings cannot close on entry, because the interaction flag of
        crossing t+2 is final only a crossing later.
