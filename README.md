@@ -120,7 +120,7 @@ Each figure names the make target that measured it. The targets are the requirem
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,915 cells, 43 RAM macros, worst setup slack +1,019.4 ps (commit 0824b44) | `make synth` |
 | Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_cmd`, `tt_regs` (RTL of commit 3bca0f7) and `tt_history` (present RTL): routed, 0 DRC violations, setup +848.2, +721.8 and +729.3 ps at WC, hold -10.3, -3.5 and -18.1 ps at BC, so `make pnr` fails for all three; `tt_class` stopped in clock-tree synthesis (hold -114.9 ps after 4,512 buffers); the other four units not yet laid out (see known issues) | `make pnr` |
-| Netlist of the reduced block | `smoke` passes against the model (2,694 slots, 323 records), and every control output is known in the 600 cycles after reset from X (netlist of commit 8941975) | `make gate` |
+| Netlist of the reduced block | `smoke` passes against the model (2,694 slots, 323 records, 352 of 354 reads predicted), and every control output is known in the 600 cycles after reset from X (netlist of commit d1f7392, 132,485 cells, 22 macros) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
 are tested at their ends by the small, narrow and wide builds of `make test`. The synthesis and
@@ -146,8 +146,8 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
   than 150 ps. Runs with an early latency of 80 ps for hold together with a 20 ps hold margin,
   and with the margin alone, needed more hold buffers after clock-tree synthesis than the flow
   inserts (20 % of the instances).
-- `make gate` last ran on the netlist of commit 8941975, before the live-register and sticky-bit
-  changes of `tt_regs`, `tt_token`, `tt_cmd` and `tt_history`.
+- The netlist smoke test of `make gate` never raises `irq_o` and reads `IRQ_STATUS` once, so the
+  sticky fault bits and the interrupt are checked at gate level only in their cleared state.
 - `make ci` took 33 minutes in the CI run of commit 642efb9, above its 30-minute aim, on
   a machine that was also running two layouts and a netlist build.
 - M22 (reverse rotation of the return arbiter) is waived in `dv/mutants/resolutions.tsv`, because
