@@ -38,6 +38,12 @@
   logic [FRAME_BITS-1:0] plan_frame[N_CHANNELS][PHASES];
   bit                    plan_valid[N_CHANNELS][PHASES];
 
+  // Free-running links number their frames from the experiment crossing number, which counts
+  // strobes from time zero and keeps counting through a block reset, instead of from the
+  // block's expected local crossing ID.
+  bit                    link_free_running = 1'b0;
+  longint                link_crossing = 0;  // of the cycle being driven
+
   // Every frame of the CRC sweep carries one pattern from this list.
   bit                    crc_sweep = 1'b0;
   logic [FRAME_BITS-1:0] crc_patterns[$];
@@ -133,7 +139,7 @@
     locked = 1'b0;
     q = -1;
     phase = 0;
-    links_enabled = 1'b0;
+    links_enabled = links_enabled && link_free_running;
     link_events.delete();
     resp_queue.delete();
     ret_queue0.delete();
@@ -254,6 +260,11 @@
     return aligned_id[int'(crossing % RING)];
   endfunction
 
+  // ID the links give the frames of the current crossing before the arrival offset
+  function automatic logic [XID_BITS-1:0] link_base_id();
+    return link_free_running ? XID_BITS'(link_crossing) : local_of(q);
+  endfunction
+
   // LINK PLAN OF ONE CROSSING
   function automatic logic [15:0] next_payload(int channel);
     logic [15:0] payload;
@@ -318,7 +329,7 @@
           payload[event_now.channel] = 16'(event_now.value);
         end
         LINK_EXTRA: begin
-          frame_id = local_of(q) - XID_BITS'(event_now.value);
+          frame_id = link_base_id() - XID_BITS'(event_now.value);
           place_frame(event_now.channel, event_now.phase,
                       make_frame(next_payload(event_now.channel), frame_id));
         end
@@ -332,7 +343,7 @@
       logic [FRAME_BITS-1:0] frame;
       if (!link_on[c] || drop[c]) continue;
       if (link_drop_permille > 0 && chance_permille(link_drop_permille)) continue;
-      frame_id = local_of(q) - XID_BITS'(link_offset[c]);
+      frame_id = link_base_id() - XID_BITS'(link_offset[c]);
       frame = make_frame(payload_set[c] ? payload[c] : next_payload(c), frame_id) ^ corrupt[c];
       if (crc_sweep && crc_patterns.size() > 0) begin
         frame = frame ^ crc_patterns.pop_front();
@@ -510,6 +521,7 @@
     end
 
     // timebase
+    if (strobe_count == PHASES - 1) link_crossing++;
     if (locked) begin
       if (phase == PHASES - 1) begin
         phase = 0;
