@@ -28,13 +28,22 @@ create_clock -name clk_ports -period $clk_period
 set_clock_latency -source $tree_latency [get_clocks clk_ports]
 set_clock_uncertainty $clock_uncertainty [get_clocks clk_ports]
 
+# After clock-tree synthesis the layout flow names a register clock pin of this unit in
+# tt_port_reference_pin and reads this file again. The budgets then count from the clock as it
+# arrives at that register, in every corner, instead of from the virtual port clock.
+if { [info exists ::tt_port_reference_pin] } {
+  set port_clock [list -clock clk -reference_pin [get_pins $::tt_port_reference_pin]]
+} else {
+  set port_clock [list -clock clk_ports]
+}
+
 # BUDGETS ON EVERY PORT
 # The reset input gets the same budgets as the data inputs, so its recovery and removal
 # checks are timed once the flow has buffered the reset net.
 set inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock clk_ports $inputs
-set_input_delay -min $input_min -clock clk_ports $inputs
-set_output_delay -max $output_max -clock clk_ports [all_outputs]
-set_output_delay -min $output_min -clock clk_ports [all_outputs]
+set_input_delay -max $input_max {*}$port_clock $inputs
+set_input_delay -min $input_min {*}$port_clock $inputs
+set_output_delay -max $output_max {*}$port_clock [all_outputs]
+set_output_delay -min $output_min {*}$port_clock [all_outputs]
 set_driving_cell -lib_cell $driving_cell -pin Y $inputs
 set_load $output_load [all_outputs]
