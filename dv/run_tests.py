@@ -54,6 +54,13 @@ TESTS = [
     ("age_wrap", ["default", "small"], [1], 400),
     ("busy_reset", ["default", "small"], [1, 2, 3], 400),
     ("live_reads", ["default", "small"], [1, 2], 400),
+    ("align_window", ["default", "small"], [1], 300),
+    ("class_priority", ["default", "small"], [1], 300),
+    ("prescale_limits", ["default", "small"], [1], 300),
+    ("lumi_scrub_read", ["default", "small"], [1], 400),
+    ("regmap", ["default", "small"], [1], 400),
+    ("return_arbiter", ["default", "small"], [1], 300),
+    ("realign", ["default", "small"], [1, 2, 3], 300),
 ]
 
 LONG_TESTS = [

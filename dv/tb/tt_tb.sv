@@ -141,6 +141,7 @@ module tt_tb;
   `include "tt_tb_tests_model.svh"
   `include "tt_tb_tests_meet.svh"
   `include "tt_tb_tests_realign.svh"
+  `include "tt_tb_tests_release.svh"
 
   // ERRORS AND END OF TEST
   function automatic void fail(string message);
