@@ -9,7 +9,12 @@ YOSYS ?= yosys
 PYTHON ?= python3
 
 MUTANT_UNITS ?=
+MUTANT_IDS ?=
 MUTANT_JOBS ?= 4
+TEST_JOBS ?=
+COVERAGE_JOBS ?=
+FORMAL_JOBS ?= 3
+CI_JOBS ?=
 
 .PHONY: all lint lint-verilator lint-slang elab test test-top test-unit model-selftest mutants coverage formal ci help
 
@@ -19,7 +24,7 @@ help:
 	@echo "targets: lint elab test coverage formal mutants ci | test-long model synth pnr gate (outside CI)"
 
 ci:
-	$(PYTHON) $(TT_ROOT)/scripts/ci.py
+	$(PYTHON) $(TT_ROOT)/scripts/ci.py $(if $(CI_JOBS),--jobs $(CI_JOBS))
 
 lint: lint-verilator lint-slang
 
@@ -35,8 +40,10 @@ elab:
 
 test:
 	status=0; \
-	$(PYTHON) $(TT_ROOT)/dv/unit/run_unit.py --build $(BUILD)/unit || status=1; \
-	$(PYTHON) $(TT_ROOT)/dv/run_tests.py --build $(BUILD) || status=1; \
+	$(PYTHON) $(TT_ROOT)/dv/unit/run_unit.py --build $(BUILD)/unit \
+	  $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) || status=1; \
+	$(PYTHON) $(TT_ROOT)/dv/run_tests.py --build $(BUILD) \
+	  $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) || status=1; \
 	exit $$status
 
 test-top:
@@ -47,13 +54,14 @@ test-unit:
 
 mutants:
 	$(PYTHON) $(TT_ROOT)/scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS) \
-	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 coverage:
-	$(PYTHON) $(TT_ROOT)/scripts/coverage.py --build $(BUILD)/cov
+	$(PYTHON) $(TT_ROOT)/scripts/coverage.py --build $(BUILD)/cov \
+	  $(if $(COVERAGE_JOBS),--jobs $(COVERAGE_JOBS))
 
 formal:
-	$(PYTHON) $(TT_ROOT)/formal/run.py --build $(BUILD)/formal --jobs 3
+	$(PYTHON) $(TT_ROOT)/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
 
 model-selftest:
 	mkdir -p $(BUILD)/model

@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import contextlib
 import os
 import re
 import shutil
 import subprocess
 import sys
-from collections import defaultdict
+import threading
+from collections import defaultdict, deque
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -24,23 +26,54 @@ TARGETS = {"line": 90.0, "branch": 90.0}
 BRANCH_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 
+# JOB LIMIT
+class Jobs:
+    """Builds of two jobs and test runs of one share one limit, served in the order asked."""
+
+    def __init__(self, limit):
+        self.limit = max(1, limit)
+        self.free = self.limit
+        self.queue = deque()
+        self.changed = threading.Condition()
+
+    @contextlib.contextmanager
+    def take(self, count):
+        count = min(count, self.limit)
+        turn = object()
+        with self.changed:
+            self.queue.append(turn)
+            self.changed.wait_for(lambda: self.queue[0] is turn and self.free >= count)
+            self.queue.popleft()
+            self.free -= count
+            self.changed.notify_all()
+        try:
+            yield
+        finally:
+            with self.changed:
+                self.free += count
+                self.changed.notify_all()
+
+
 # BUILD AND RUN
-def build(key, root):
-    if key[0] == "tb":
-        return run_tests.build_variant(key[1], root / "tb", 2)[0]
-    return run_unit.build(key[0], key[1], root / "unit")[0]
+def build(key, root, jobs):
+    with jobs.take(2):
+        if key[0] == "tb":
+            return run_tests.build_variant(key[1], root / "tb", 2)
+        ok, log = run_unit.build(key[0], key[1], root / "unit")
+        return ok, f"see {log}"
 
 
 # Every test runs in a folder of its own, where its simulator writes its own coverage.dat.
-def run_test(top, test, root):
+def run_test(top, test, root, jobs):
     folder = root / "runs" / (("tb_" if top else "unit_") + test[0].replace("/", "_"))
     sim = f"{test[1]}/{run_tests.SIM_BINARY}" if top else f"{test[1]}_{test[2]}/sim"
     shutil.rmtree(folder, ignore_errors=True)
     (folder / sim).parent.mkdir(parents=True)
     (folder / sim).symlink_to(root / ("tb" if top else "unit") / sim)
-    result = run_tests.run_one(test, folder) if top else run_unit.run_one(*test, folder)
+    with jobs.take(1):
+        result = run_tests.run_one(test, folder) if top else run_unit.run_one(*test, folder)
     data = folder / test[1] / "logs" / "coverage.dat" if top else folder / "coverage.dat"
-    return ("tb/" if top else "unit/") + test[0], result[1], result[2], data
+    return ("tb/" if top else "unit/") + test[0], result[1], result[2], result[3], data
 
 
 def build_and_run(root, jobs):
@@ -59,21 +92,25 @@ def build_and_run(root, jobs):
     os.environ["VERILATOR"] = run_unit.VERILATOR = str(wrapper)
 
     # The tests of a build start as soon as it is done.
-    runs, failed = [], []
-    with concurrent.futures.ThreadPoolExecutor(max(1, jobs // 2)) as builders, \
-            concurrent.futures.ThreadPoolExecutor(jobs) as runners:
-        builds = {builders.submit(build, key, root): key for key in sorted(tests)}
+    runs, results, failed = [], [], []
+    limit = Jobs(jobs)
+    with concurrent.futures.ThreadPoolExecutor(len(tests)) as builders, \
+            concurrent.futures.ThreadPoolExecutor(limit.limit) as runners:
+        builds = {builders.submit(build, key, root, limit): key for key in sorted(tests)}
         for future in concurrent.futures.as_completed(builds):
             key = builds[future]
-            print(f"BUILD {'ok' if future.result() else 'FAILED'} {key[0]}/{key[1]}", flush=True)
-            if not future.result():
+            ok, note = future.result()
+            print(f"BUILD {'ok' if ok else 'FAILED'} {key[0]}/{key[1]}", flush=True)
+            if not ok:
                 failed.append("/".join(key))
+                top = key[0] == "tb"
+                results += [(("tb/" if top else "unit/") + test[0], False, f"not built, {note}",
+                             0.0, None) for test in tests[key]]
                 continue
-            runs += [runners.submit(run_test, key[0] == "tb", test, root) for test in tests[key]]
-        results = [future.result() for future in runs]
-    if failed:
-        return None, "build failed: " + ", ".join(failed)
-    return results, ""
+            runs += [runners.submit(run_test, key[0] == "tb", test, root, limit)
+                     for test in tests[key]]
+        results += [future.result() for future in runs]
+    return results, "build failed: " + ", ".join(failed) if failed else ""
 
 
 def merge(files, root):
@@ -178,16 +215,40 @@ def main():
     exclusions = read_exclusions(errors)
     cover_points = read_list("cover_points.txt", r"(\S+)\s+(-|\w+\.\w+)\s+(\S.*)$", errors)
 
+    # TESTS
+    # Every test of make test runs here once, on the instrumented builds, and its verdict counts
+    # as in make test. A top-level test in known_issues.txt fails as a known issue.
     results, failure = build_and_run(root, args.jobs)
-    files = [data for _, ok, _, data in results or [] if ok and data.exists()]
-    for test_id, ok, reason, data in results or []:
-        if not (ok and data.exists()):
-            print(f"TEST FAILED {test_id}: {reason or 'no coverage data'} (not counted)")
+    known_tests = run_tests.read_known_issues()
+    tests_passed = tests_failed = tests_known = 0
+    files = []
+    for test_id, ok, reason, elapsed, data in results or []:
+        listed = test_id.startswith("tb/") and run_tests.known_reason(known_tests, test_id[3:])
+        if ok:
+            tests_passed += 1
+            print(f"PASS  {test_id} ({elapsed:.1f} s)")
+            if listed:
+                print(f"      {test_id} is listed as a known issue but passed: {listed}")
+            if data.exists():
+                files.append(data)
+            else:
+                errors.append(f"{test_id}: no coverage data")
+        elif listed:
+            tests_known += 1
+            print(f"KNOWN {test_id} ({elapsed:.1f} s): {reason}")
+            print(f"      known issue: {listed}")
+        else:
+            tests_failed += 1
+            print(f"FAIL  {test_id} ({elapsed:.1f} s): {reason}")
     if results is not None:
+        print(f"{tests_passed} tests passed, {tests_failed} failed, {tests_known} known issues")
         print(f"{len(files)} of {len(results)} tests counted")
-        merged, failure = merge(files, root) if files else (None, "no test data")
+        if not failure:
+            merged, failure = merge(files, root) if files else (None, "no test data")
+
+    # FIGURES
     report, checks = [], []
-    if results is None or merged is None:
+    if results is None or failure:
         report.append(f"no coverage figures: {failure}")
         checks = [(name, False) for name in ("line", "branch", "cover points")]
     else:
@@ -218,8 +279,8 @@ def main():
             f": {known[name]}"
         report.append(f"{'PASS' if ok else 'KNOWN' if name in known else 'FAIL'} {name}{note}")
     report += [f"FAIL {error}" for error in errors]
-    passed = sum(ok for _, ok in checks)
-    failed = sum(not ok and name not in known for name, ok in checks) + len(errors)
+    passed = sum(ok for _, ok in checks) + tests_passed
+    failed = sum(not ok and name not in known for name, ok in checks) + len(errors) + tests_failed
     report.append(f"{passed} passed, {failed} failed")
     (root / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))

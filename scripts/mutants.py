@@ -48,6 +48,7 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|state|&&|\|\||==|!=|\bbusy\b|pending")
 SKIP = re.compile(r"^\s*(//|`|input|output|logic|localparam|parameter|typedef|module|endmodule|"
                   r"import|end|begin|\)|\(|always|initial|default|for\s*\()")
+TIME_OUT = re.compile(r": (timed out|timeout) after \d+ s")
 # Reset branches and constant defaults make weak mutants, so they are not drawn.
 CONSTANT = re.compile(r"^[\w\.\[\]]+\s*<?=\s*(\d*'[bhd]?[0-9a-fA-F]+|'0|'1|'\{.*\}|\d+);$|rst_ni")
 
@@ -148,6 +149,33 @@ def apply_mutant(lines, row):
     return True
 
 
+def test_patterns(row):
+    """Top-level and unit test patterns of a row. Unit patterns start with the unit's name."""
+    patterns = [p.strip() for p in row["test"].split("+") if p.strip()]
+    unit = [p for p in patterns if p.split("/")[0] in ("token", "link")]
+    return [p for p in patterns if p not in unit], unit
+
+
+def run_order(rows):
+    """Rows with the most simulators to build or tests to run first, so the last to end is short."""
+    def cost(row):
+        top, unit = test_patterns(row)
+        return len(top) + 2 * len(unit) + sum(p.count("*") for p in top + unit)
+    return sorted(rows, key=cost, reverse=True)
+
+
+def cache_env(build):
+    """Compiler cache for the mutant builds, when ccache is installed.
+
+    Every mutant copy compiles the same Verilator runtime, reference model and testbench C++,
+    which the cache then compiles once. The base folder makes the copies' paths alike.
+    """
+    if shutil.which("ccache") is None:
+        return {}
+    return {"OBJCACHE": "ccache", "CCACHE_DIR": os.path.join(build, "ccache"),
+            "CCACHE_BASEDIR": build, "CCACHE_SLOPPINESS": "pch_defines,time_macros"}
+
+
 def run_one(row, build):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -166,10 +194,7 @@ def run_one(row, build):
         return row, "gone", "line no longer matches the table"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    # Patterns of the unit testbenches start with the unit's name, the others are top-level tests.
-    patterns = [p.strip() for p in row["test"].split("+") if p.strip()]
-    unit = [p for p in patterns if p.split("/")[0] in ("token", "link")]
-    top = [p for p in patterns if p not in unit]
+    top, unit = test_patterns(row)
     commands = []
     if top:
         commands.append([sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build",
@@ -180,18 +205,26 @@ def run_one(row, build):
                          "--build", os.path.join(work, "build", "unit"), "--jobs", "2"] +
                         [arg for p in unit for arg in ("--only", p)])
     log = ""
-    failed_any = False
+    counts = []
     for command in commands:
         proc = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, env=dict(os.environ, TT_ROOT=work, TT_SIM_OPT="-O0"))
+                              text=True, env=dict(os.environ, TT_ROOT=work, TT_SIM_OPT="-O0",
+                                                  **cache_env(build)))
         log += proc.stdout
-        failed_any = failed_any or proc.returncode != 0
+        closing = re.findall(r"^(\d+) passed, (\d+) failed", proc.stdout, re.M)
+        tests = re.findall(r"^(?:PASS|FAIL|KNOWN) ", proc.stdout, re.M)
+        counts.append((proc.returncode, closing[-1] if closing and tests else None))
     if "BUILD FAILED" in log or "build failed" in log.lower():
         return row, "no-build", log[-400:]
-    if re.search(r"^0 passed, 0 failed", log, re.M):
+    # A runner that ran no test, or stopped without a count, leaves the mutant undecided.
+    undecided = [closing is None or (code != 0 and closing[1] == "0") for code, closing in counts]
+    if not counts or any(undecided):
         return row, "not-run", log[-400:]
-    killed = failed_any and re.search(r"^\d+ passed, [1-9]\d* failed", log, re.M)
-    return row, "killed" if killed else "survived", log[-400:]
+    # A test stopped by its wall-clock limit has not caught the mutant.
+    failures = [line for line in log.splitlines() if line.startswith("FAIL")]
+    if any(not TIME_OUT.search(line) for line in failures):
+        return row, "killed", log[-400:]
+    return row, "timed-out" if failures else "survived", log[-400:]
 
 
 EQY_TEMPLATE = """[gold]
@@ -257,6 +290,10 @@ def run(args):
     rows = [r for r in read_table() if not args.units or r["unit"] in args.units.split(",")]
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids.split(",")]
+    if not rows:
+        print("no mutant selected")
+        print("0 passed, 1 failed")
+        return 1
     resolutions = read_resolutions()
     waived = {k for k, r in resolutions.items() if r["resolution"] in ("waived", "equivalent")}
     # A survivor listed as a known issue still needs its test; it is reported, not counted.
@@ -266,7 +303,7 @@ def run(args):
         print("more than two mutants waived")
         print("0 passed, 1 failed")
         return 1
-    build = os.path.join(args.build, "mutants")
+    build = os.path.abspath(os.path.join(args.build, "mutants"))
     os.makedirs(build, exist_ok=True)
     passed = failed = 0
     # A mutant proved equivalent is not run again; its proof is `scripts/mutants.py prove ID`.
@@ -276,7 +313,10 @@ def run(args):
         return run_one(row, build)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, tail in pool.map(job, rows):
+        verdicts = {row["id"]: (verdict, tail) for row, verdict, tail in
+                    pool.map(job, run_order(rows))}
+        for row in rows:
+            verdict, tail = verdicts[row["id"]]
             ok = verdict in ("killed", "equivalent") or (verdict == "survived" and row["id"] in waived)
             if verdict == "survived" and row["id"] in known:
                 known_seen += 1

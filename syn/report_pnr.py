@@ -6,7 +6,8 @@ import re
 import sys
 from pathlib import Path
 
-PLATFORM = "asap7"
+from flow_reports import NUMBER, PLATFORM, ReportError, read_report, require
+
 VARIANT = "reduced"
 STA_FILE = "6_tt_sta.txt"
 STAGE_LOGS = ["1_2_yosys", "1_synth", "2_1_floorplan", "3_3_place_gp", "3_5_place_dp", "4_1_cts",
@@ -18,22 +19,9 @@ ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:
 TOLERANCE = 0.5
 
 
-class ReportError(Exception):
-    pass
-
-
-def read_text(path):
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
-    text = path.read_text()
-    if not text.strip():
-        raise ReportError(f"empty report {path}")
-    return text
-
-
 def read_metric(path, key):
     try:
-        metrics = json.loads(read_text(path))
+        metrics = json.loads(read_report(path))
     except json.JSONDecodeError as error:
         raise ReportError(f"{path}: {error}")
     if not isinstance(metrics.get(key), (int, float)):
@@ -41,13 +29,11 @@ def read_metric(path, key):
     return metrics[key]
 
 
-def read_sta(path, results):
-    text = read_text(path)
-    if path.stat().st_mtime < (results / "6_final.odb").stat().st_mtime:
-        raise ReportError(f"{path} is older than 6_final.odb, rerun syn/pnr_sta.tcl")
+def read_sta(path, layout):
+    text = read_report(path, layout, "syn/pnr_sta.tcl")
     figures = {}
     for line in text.splitlines():
-        match = re.fullmatch(r"(.+) (-?\d+(?:\.\d+)?)", line.strip())
+        match = re.fullmatch(rf"(.+) ({NUMBER})", line.strip())
         if not match:
             raise ReportError(f"{path}: unparsed line '{line}'")
         figures[match.group(1)] = float(match.group(2))
@@ -84,9 +70,9 @@ def main():
     results = args.work_home / "results" / run
     failures = []
     try:
-        if not (results / "6_final.odb").is_file():
-            raise ReportError(f"missing layout {results / '6_final.odb'}")
-        sta = read_sta(args.work_home / "reports" / run / STA_FILE, results)
+        layout = results / "6_final.odb"
+        require(layout, "layout")
+        sta = read_sta(args.work_home / "reports" / run / STA_FILE, layout)
         final = logs / "6_report.json"
         core = read_metric(final, "finish__design__core__area")
         die = read_metric(final, "finish__design__die__area")

@@ -5,7 +5,8 @@ import re
 import sys
 from pathlib import Path
 
-PLATFORM = "asap7"
+from flow_reports import NUMBER, PLATFORM, ReportError, read_report, require
+
 TOP = "tattler_tcu"
 MACRO_PREFIX = "fakeram"
 VARIANTS = {"default": "base", "reduced": "reduced"}  # TT_SIZE to FLOW_VARIANT
@@ -14,20 +15,7 @@ TIMING_FILES = {"setup": "synth_sta_setup.txt", "hold": "synth_sta_hold.txt",
                 "units": "synth_sta_units.txt"}
 STAT_ROW = re.compile(r"^\s*(\d+|-)\s+(?:-|[-+.\dEe]+)\s+(\S.*?)\s*$")
 STAT_TEXT = re.compile(r"^\s*([+|]|Chip area for|of which used for)")
-SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((?:MET|VIOLATED)\)\s*$", re.M)
-
-
-class ReportError(Exception):
-    pass
-
-
-def read_report(path):
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
-    text = path.read_text()
-    if not text.strip():
-        raise ReportError(f"empty report {path}")
-    return text
+SLACK = re.compile(rf"^\s*({NUMBER})\s+slack \((?:MET|VIOLATED)\)\s*$", re.M)
 
 
 # CELL STATISTICS
@@ -103,7 +91,7 @@ def section(text, title, where):
 
 
 def figure(text, label, where):
-    match = re.search(rf"^{label} (-?\d+(?:\.\d+)?)\s*$", text, re.M)
+    match = re.search(rf"^{label} ({NUMBER})\s*$", text, re.M)
     if not match:
         raise ReportError(f"{where}: no figure '{label}'")
     return float(match.group(1))
@@ -128,13 +116,9 @@ def main():
     netlist = args.work_home / "results" / run / "1_synth.odb"
     rows, summary, macro_total = [], [], {}
     try:
-        if not netlist.is_file():
-            raise ReportError(f"missing netlist {netlist}")
-        reports = {}
-        for check, name in TIMING_FILES.items():
-            reports[check] = read_report(folder / name)
-            if (folder / name).stat().st_mtime < netlist.stat().st_mtime:
-                raise ReportError(f"{folder / name} is older than {netlist}, rerun syn/sta.tcl")
+        require(netlist, "netlist")
+        reports = {check: read_report(folder / name, netlist, "syn/sta.tcl")
+                   for check, name in TIMING_FILES.items()}
         units = unit_cells(*parse_stat(read_report(folder / STAT_FILE)), args.design)
 
         for check, corner, min_max in (("setup", "WC", "max"), ("hold", "BC", "min")):

@@ -86,8 +86,10 @@ The test command, which CI runs, is:
 It runs `make lint` (Verilator `-Wall` and slang), `make elab` (Yosys: no latch, loop, undriven
 or multiply driven net), `make model-selftest`, `make test` (unit and top-level tests at the
 default size and at the ends of the parameter ranges, every one from a random initial state),
-`make coverage`, `make formal` and `make mutants`, and prints `N passed, N failed`. Verilator
-5.052, slang, Yosys 0.69 with SymbiYosys, Python 3 and gcc are needed.
+`make coverage`, `make formal` and `make mutants` (one make per mutant), side by side within
+the machine's cores (or `CI_JOBS`), and prints `N passed, N failed`. Verilator 5.052, slang,
+Yosys 0.69 with SymbiYosys, Python 3 and gcc are needed. ccache, where installed, shares the
+compiled C++ between the mutant builds.
 
 These targets run outside CI:
 
