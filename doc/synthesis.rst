@@ -248,6 +248,95 @@ place of ``6_final.odb`` and without parasitics, to check its commands. It count
 standard cells and 12 macros, as ``make synth TT_SIZE=reduced`` does. Every failure condition of
 ``syn/report_pnr.py`` above was exercised on a hand-made report folder.
 
+Clock tree and hold repair
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before clock-tree synthesis the ports are timed against the virtual clock ``clk_ports``, which
+arrives 150 ps after ``clk_i``, and ``clk`` carries the same 150 ps as an ideal latency. Once the
+tree is built, the registers of a unit see their clock at a latency of their own, and this
+latency differs by corner:
+
+==============  =====================================  =====================================
+Unit            Register clock latency, BC (ps)        Register clock latency, WC (ps)
+==============  =====================================  =====================================
+``tt_regs``     106.1 to 120.5, median 111.1           186.4 to 204.5, median 192.9
+``tt_cmd``      132.6 to 153.9, median 141.8           230.6 to 257.9, median 244.1
+``tt_class``    262.1 to 320.7, median 273.5           410.7 to 483.0, median 431.2
+==============  =====================================  =====================================
+
+The figures are taken after clock-tree synthesis with the parasitics estimated from placement.
+A fixed port clock is early at one corner and late at the other, so every output needed a
+hold delay at BC and every input a hold delay at WC. In ``tt_class`` the worst hold slack of
+-250.7 ps was such a WC input path.
+
+The registers on the far side of a port hang on the same clock tree as those of the unit, so
+they see the same insertion delay. ``syn/cts_repair.tcl``, which the flow runs after
+clock-tree synthesis (``POST_CTS_TCL``), therefore takes the register of the unit with the
+median latency and reads ``syn/constraints.sdc`` again with that register's clock pin as the
+reference of every port budget (``set_input_delay -reference_pin``). The budgets themselves are
+unchanged. The reference follows the propagated clock at WC and at BC, and ``write_sdc`` writes
+it into ``4_cts.sdc`` and from there into every later SDC, including ``6_final.sdc``, which
+``syn/pnr_sta.tcl`` times.
+
+The flow's own repair after clock-tree synthesis is switched off (``SKIP_CTS_REPAIR_TIMING``),
+and ``syn/cts_repair.tcl`` runs it instead, after the port reference is in place. The settings
+in ``syn/config.mk`` are:
+
+============================  ======  =========================================================
+Setting                       Value   Reason
+============================  ======  =========================================================
+``SKIP_CTS_REPAIR_TIMING``    1       the repair runs in ``syn/cts_repair.tcl`` with the port
+                                      reference
+``POST_CTS_TCL``              script  ``syn/cts_repair.tcl``
+``TT_MAX_BUFFER_PERCENT``     100     the flow's limit of 20 % of the instances stopped earlier
+                                      runs (``RSZ-0060``)
+``HOLD_SLACK_MARGIN``         25      detailed route with the extracted parasitics took up to
+                                      18.7 ps of the hold slack that global route had left
+============================  ======  =========================================================
+
+The margin applies to the repair after clock-tree synthesis and to the one after global
+route. It costs buffers, because every hold endpoint within the margin is padded. In
+``tt_cmd`` the repair after clock-tree synthesis inserted 886 hold buffers without a margin,
+2,655 with 15 ps and 6,250 with 25 ps, which is 49 % of its 12,642 instances. The limit is
+therefore 100 %.
+
+Trial runs of clock-tree synthesis and global route on the placed databases of earlier layouts
+(``make do-cts`` and ``make do-5_1_grt`` of the flow, older RTL), with the settings above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Hold endpoints after CTS
+     - Hold buffers after CTS, after global route
+     - Hold BC after global route (ps)
+     - Setup WC after global route (ps)
+   * - ``tt_cmd``
+     - 2,043
+     - 6,250, 11
+     - 25.0
+     - 831.8
+   * - ``tt_regs`` (30 ps margin)
+     - 1,602
+     - 4,523, 1
+     - 30.9
+     - 733.5
+   * - ``tt_class``
+     - 2,635
+     - 4,994, not run
+     - not run
+     - 614.6 after CTS
+
+The figures after global route use the parasitics estimated from the global routes. Detailed
+route was not run with these settings.
+
+The RAM macros of ``tt_class`` hang on a clock net of their own, which clock-tree synthesis
+builds apart from the register tree and balances against it with a delay buffer. Its wires
+average 317 µm, and the macro clock pins arrive between 263.8 and 430.0 ps at BC. The hold
+checks from registers into the macro inputs (hold time 50 ps) are the larger part of the hold
+repair of this unit. The options ``-distance_between_buffers``, ``-macro_clustering_size``,
+``-no_obstruction_aware`` and ``-delay_buffer_derate`` left this net as it was.
+
 Layout results
 --------------
 
