@@ -53,7 +53,10 @@ Results
 -------
 
 Measured by ``make coverage`` in the CI run of commit 642efb9 on 123 tests (65 top-level, 58
-unit), all of which passed and were counted.
+unit), all of which passed and were counted. The top-level list has since grown to 83 runs with
+``align_window``, ``class_priority``, ``prescale_limits``, ``lumi_scrub_read``, ``regmap``,
+``return_arbiter`` and ``realign``, which are not in these figures and will be measured by the
+next run.
 
 =============  =======================================  =======
 Check          Result                                   Verdict

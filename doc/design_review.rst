@@ -57,9 +57,8 @@ Faults and fixes
      - The crossing-ID counter is loaded at a programmed crossing. Slots are addressed by
        crossing ID and preloaded with placeholders, and an arrival-offset change counts one slip.
      - ``reset`` (resets in mid-traffic, crossing-ID loads), ``links`` (slips of one crossing
-       either way). The testbench links take their IDs from the block's expected local crossing
-       ID, so they restart with the block, and a reset with links that keep counting, realigned
-       by a load, is not driven.
+       either way), ``realign`` (links numbered by their own counter through resets of the block,
+       realigned by a crossing-ID load, and a one-crossing move either way after it)
    * - R6
      - A second swap requested during the class-bank copy activates a bank that is half old and
        half new.

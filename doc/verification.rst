@@ -33,6 +33,9 @@ File                         Content
 ``tt_tb_tests_veto.svh``     veto bits masked automatically, by software and stuck at zero
 ``tt_tb_tests_meet.svh``     requests that meet, limits, register read-back, age window
 ``tt_tb_tests_model.svh``    busy lines from reset, live registers at random cycles
+``tt_tb_tests_release.svh``  alignment window, class priority, wide factors, reads during the
+                             luminosity scrub, register map, return arbiter
+``tt_tb_tests_realign.svh``  links that keep counting through a reset of the block
 ``tt_tb_errors.cpp``         simulator error count, so an assertion failure ends with a verdict
 ``tt_tb.vlt``                width waivers for testbench arithmetic
 ===========================  ====================================================================
@@ -154,84 +157,135 @@ Variant      Channels, classes, tokens, depth    Tests
 Tests
 -----
 
-=================  ===============================================================================
-Test               Stimulus and what it measures
-=================  ===============================================================================
-``smoke``          a few classes, actions, factors and two swaps, clean traffic, error accesses
-``random``         random classes, deadtime, busy hold and masks, traffic with responses, returns
-                   and record backpressure
-``crc``            every 1-, 2- and 3-bit error of the 44-bit frame, no class may fire, and
-                   ``CRC_ERRORS`` equal to the frames corrupted
-``links``          missing, extra and out-of-window frames, slips either way, strobe faults,
-                   alignment latency changes
-``reset``          resets at random phases, accesses in the first cycle after, ID loads
-``tokens``         duplicate, unknown and stale returns, races, Abort behind 40 entries
-``token_random``   random returns with faults and conservation checks
-``long``           the same for 10^6 crossings (``make test-long`` only)
-``resp_bound``     saturating triggers and a full-rate response burst up to a full FIFO
-``deadtime``       each deadtime rule alone, then together, with the veto counters
-``history``        past and future windows 0 to 3 and 2,047, a stalled record stream
-``lumi``           bin sequences, swaps on a bin, idle bins, swaps on a trigger crossing
-``corner``         old frames after an ID load, lowered factors, responses into an empty FIFO
-``veto``           hot, software-masked and stuck-at-zero veto bits: the class fires exactly on its
-                   low-veto crossings before the mask and never from the mask crossing on
-``rates``          stuck and hot bits over two rate windows with automatic masks, and the hot and
-                   stuck sticky bits after each window end. ``NOFIRE``, ``HOT_THRESHOLD`` and
-                   ``LINK_CTRL`` are swapped at the middle crossing of the second window while
-                   channel 3 carries no frame, so two bits count exactly one more than the
-                   threshold and are flagged hot only if the swap takes effect at its crossing
-``irq``            every request's STATUS pending bit and both luminosity tables, then one case per
-                   fault kind: strobe in a wrong phase, late request, CRC error, slip, missing
-                   frame, busy glitch, unknown and duplicate return, bad response command and
-                   token, stale token, minimum gap, each bucket, run of four, response rule, empty
-                   token pool and used-up history credit. Each case reads its counter before and
-                   after (step of one, or at least one for the pool and the credit), then checks
-                   that its sticky bit is set and no other, that ``irq_o`` follows
-                   ``IRQ_ENABLE``, that W1C of the other bits leaves it and W1C of its own clears
-                   it
-``busy``           pulses with gaps shorter and longer than the hold on 24 partitions, demand
-                   triggers and minimum bias, ``BUSY_HOLD`` swapped through 0, 1, 3, 17, 40, 4, 64
-                   and 9, with ``GLITCHES`` read after each
-``minbias``        no class, the minimum-bias entry alone with factors 7, 3, 1, 2, 1, 4, 200, 20
-                   and 0 and minimum gaps 0 to 3: every slot is predicted by the testbench's own
-                   minimum-bias counter and the run-of-four and gap rules, and ``MB_RAW`` and
-                   ``MB_ACCEPTED`` are compared with its counts
-``shadow``         every shadow register other than the three of ``rates`` written and swapped ten
-                   crossings ahead under continuous triggers, busy traffic, responses and returns,
-                   and ``AGE_LIMIT`` swapped so that the scan of a token never returned falls in
-                   ``s+2`` (old limit) and in ``s+3`` (new limit)
-``swaps``          five pairs of configuration swaps as close as software can request them, with
-                   class, action and factor tables that differ per bank and payloads of every bank
-                   on the links. Then a snapshot and a swap on one trigger crossing, and
-                   ``RAW[k]`` and ``ACCEPTED[k]`` of every class read from ``s+4`` of a snapshot
-                   taken under heavy triggering, with ``ACCEPTED`` also counted from the records
-``meet``           every row of "Requests that meet": a return in its token's issue crossing from
-                   each port, two returns of one token in one crossing, a port return racing a
-                   reclaim in both orders, a response and a return of one token in one crossing,
-                   an Abort then a return behind queued responses, a stale scan and a return of
-                   one token in both orders, a configuration swap, a snapshot and a luminosity swap
-                   on a trigger crossing alone and together, one luminosity bin in consecutive
-                   crossings, and table accesses swept over every phase around a swap
-``limits``         the stale FIFO filled by 20 unreturned tokens, found again on a later pass, then
-                   drained and marked, the free list emptied with a trigger waiting, and 64 tokens
-                   reissued with the record stream stalled, so that the token, history and bucket
-                   rules and a minimum gap of 1 block one Initiate together. ``STALE_FOUND`` must
-                   read 16, 16 and 20 at the three points, and each veto counter steps by the
-                   crossings between two snapshots
-``nofire_``        every ``NOFIRE``, the other page-0 shadow and read-write registers, ``SW_MASK``,
-``readback``       ``FACTOR`` and the 65 action entries written with distinct values, bits beyond
-                   each field set, then read back before and after a swap, forward and in reverse
-``age_wrap``       the age scan early in a run with ``AGE_LIMIT`` above, equal to and below
-                   ``q >> 8``, tokens issued in the crossing that scans them, and the limits
-                   0xFFFF, 0x8000 plus the coarse number and 1. Every ``STALE`` entry must be an
-                   outstanding token, and each of the three cases must occur
-``busy_reset``     busy lines high from reset until shortly before crossing 0, ``BUSY_HOLD`` of
-                   several thousand cycles swapped in at the start, and triggers on classes that
-                   need those partitions idle. The model predicts every slot from the busy lines
-                   it was told in every cycle since reset
-``live_reads``     random traffic with reads of every live register at random cycles, random
-                   ``IRQ_STATUS`` clears and random ``IRQ_ENABLE`` values
-=================  ===============================================================================
+===================  ===============================================================================
+Test                 Stimulus and what it measures
+===================  ===============================================================================
+``smoke``            a few classes, actions, factors and two swaps, clean traffic, error accesses
+``random``           random classes, deadtime, busy hold and masks, traffic with responses, returns
+                     and record backpressure
+``crc``              every 1-, 2- and 3-bit error of the 44-bit frame, no class may fire, and
+                     ``CRC_ERRORS`` equal to the frames corrupted
+``links``            missing, extra and out-of-window frames, slips either way, strobe faults,
+                     alignment latency changes
+``reset``            resets at random phases, accesses in the first cycle after, ID loads
+``tokens``           duplicate, unknown and stale returns, races, Abort behind 40 entries
+``token_random``     random returns with faults and conservation checks
+``long``             the same for 10^6 crossings (``make test-long`` only)
+``resp_bound``       saturating triggers and a full-rate response burst up to a full FIFO
+``deadtime``         each deadtime rule alone, then together, with the veto counters
+``history``          past and future windows 0 to 3 and 2,047, a stalled record stream
+``lumi``             bin sequences, swaps on a bin, idle bins, swaps on a trigger crossing
+``corner``           old frames after an ID load, lowered factors, responses into an empty FIFO
+``veto``             hot, software-masked and stuck-at-zero veto bits: the class fires exactly on its
+                     low-veto crossings before the mask and never from the mask crossing on
+``rates``            stuck and hot bits over two rate windows with automatic masks, and the hot and
+                     stuck sticky bits after each window end. ``NOFIRE``, ``HOT_THRESHOLD`` and
+                     ``LINK_CTRL`` are swapped at the middle crossing of the second window while
+                     channel 3 carries no frame, so two bits count exactly one more than the
+                     threshold and are flagged hot only if the swap takes effect at its crossing
+``irq``              every request's STATUS pending bit and both luminosity tables, then one case per
+                     fault kind: strobe in a wrong phase, late request, CRC error, slip, missing
+                     frame, busy glitch, unknown and duplicate return, bad response command and
+                     token, stale token, minimum gap, each bucket, run of four, response rule, empty
+                     token pool and used-up history credit. Each case reads its counter before and
+                     after (step of one, or at least one for the pool and the credit), then checks
+                     that its sticky bit is set and no other, that ``irq_o`` follows
+                     ``IRQ_ENABLE``, that W1C of the other bits leaves it and W1C of its own clears
+                     it
+``busy``             pulses with gaps shorter and longer than the hold on 24 partitions, demand
+                     triggers and minimum bias, ``BUSY_HOLD`` swapped through 0, 1, 3, 17, 40, 4, 64
+                     and 9, with ``GLITCHES`` read after each
+``minbias``          no class, the minimum-bias entry alone with factors 7, 3, 1, 2, 1, 4, 200, 20
+                     and 0 and minimum gaps 0 to 3: every slot is predicted by the testbench's own
+                     minimum-bias counter and the run-of-four and gap rules, and ``MB_RAW`` and
+                     ``MB_ACCEPTED`` are compared with its counts
+``shadow``           every shadow register other than the three of ``rates`` written and swapped ten
+                     crossings ahead under continuous triggers, busy traffic, responses and returns,
+                     and ``AGE_LIMIT`` swapped so that the scan of a token never returned falls in
+                     ``s+2`` (old limit) and in ``s+3`` (new limit)
+``swaps``            five pairs of configuration swaps as close as software can request them, with
+                     class, action and factor tables that differ per bank and payloads of every bank
+                     on the links. Then a snapshot and a swap on one trigger crossing, and
+                     ``RAW[k]`` and ``ACCEPTED[k]`` of every class read from ``s+4`` of a snapshot
+                     taken under heavy triggering, with ``ACCEPTED`` also counted from the records
+``meet``             every row of "Requests that meet": a return in its token's issue crossing from
+                     each port, two returns of one token in one crossing, a port return racing a
+                     reclaim in both orders, a response and a return of one token in one crossing,
+                     an Abort then a return behind queued responses, a stale scan and a return of
+                     one token in both orders, a configuration swap, a snapshot and a luminosity swap
+                     on a trigger crossing alone and together, one luminosity bin in consecutive
+                     crossings, and table accesses swept over every phase around a swap
+``limits``           the stale FIFO filled by 20 unreturned tokens, found again on a later pass, then
+                     drained and marked, the free list emptied with a trigger waiting, and 64 tokens
+                     reissued with the record stream stalled, so that the token, history and bucket
+                     rules and a minimum gap of 1 block one Initiate together. ``STALE_FOUND`` must
+                     read 16, 16 and 20 at the three points, and each veto counter steps by the
+                     crossings between two snapshots
+``nofire_readback``  every ``NOFIRE``, the other page-0 shadow and read-write registers, ``SW_MASK``,
+                     ``FACTOR`` and the 65 action entries written with distinct values, bits beyond
+                     each field set, then read back before and after a swap, forward and in reverse
+``age_wrap``         the age scan early in a run with ``AGE_LIMIT`` above, equal to and below
+                     ``q >> 8``, tokens issued in the crossing that scans them, and the limits
+                     0xFFFF, 0x8000 plus the coarse number and 1. Every ``STALE`` entry must be an
+                     outstanding token, and each of the three cases must occur
+``busy_reset``       busy lines high from reset until shortly before crossing 0, ``BUSY_HOLD`` of
+                     several thousand cycles swapped in at the start, and triggers on classes that
+                     need those partitions idle. The model predicts every slot from the busy lines
+                     it was told in every cycle since reset
+``live_reads``       random traffic with reads of every live register at random cycles, random
+                     ``IRQ_STATUS`` clears and random ``IRQ_ENABLE`` values
+``align_window``     ``ALIGN_LATENCY`` equal to ``ALIGN_DEPTH`` with channel ``c`` arriving ``c mod 4``
+                     crossings late, so the frames of channel 0 wait the whole depth. Then single good
+                     frames at distances ``ALIGN_DEPTH + 1``, ``ALIGN_DEPTH`` and 0 from the aligned
+                     ID, and ``ALIGN_LATENCY`` one above the depth and back. The testbench predicts
+                     every slot of the checked windows from "Alignment slots": an Initiate of the
+                     expected class where a frame lies inside the window (of the three single frames
+                     only the one at distance ``ALIGN_DEPTH``) and Ignore everywhere else
+``class_priority``   every class alone, every pair of neighbouring classes (so every lane-group
+                     boundary) and every class against the last one where they read different
+                     channels, then classes 0 and 8 disabled, a winner with factor 0 and both
+                     brought back at the next swap, and the last class matching every bit of the
+                     aligned word, also with its top or bottom bit flipped. The trigger word of each record must be the lowest class that can
+                     fire, and a crossing in which no class may fire must carry Ignore
+``prescale_limits``  class 0 winning every crossing with factor 2 and ``MIN_GAP`` 2, so that every
+                     second pass is vetoed and still clears the counter and one slot in four
+                     Initiates, then factors 0x800002 (top bit of the field) and 0x1000002 (a bit
+                     beyond it, taken as 2) and ``MINBIAS_FACTOR`` 0x800003. The testbench predicts
+                     the command of every slot
+``lumi_scrub_read``  three luminosity swaps under triggers and random busy lines, with ``LUMI_BIN``
+                     read from ``s+4`` for as long as ``STATUS`` shows the scrub, then a
+                     ``LUMI_SWAP_AT`` write issued while a scrub runs. The test fails when no read
+                     meets a running scrub or when ``STATUS`` still shows it 1,100 crossings after
+                     the swap, and it prints how long the write waited
+``regmap``           reads of every word of pages 0 to 7 and of every 16th word of pages 8 to 15,
+                     reads and writes at addresses that are not a multiple of four in every page,
+                     writes to every read-only, read-pop and unmapped word, and writes with
+                     ``pstrb_i`` not all ones to every writable word (request registers, ``RECLAIM``
+                     and ``ROW_WRITE`` included), all under triggers. ``pslverr_o`` of every access
+                     is checked against the testbench's own decode of the register map. Then a mask
+                     read after the command read of another entry, staging bits beyond the build's
+                     word, and on the small build a class row beyond the build's classes, whose
+                     payload must not fire
+``return_arbiter``   saturating triggers with their returns on random ports, while unknown returns
+                     are kept waiting on all three ports and ``RECLAIM`` is written back to back for
+                     600 crossings. The testbench watches the four sources in every cycle and fails
+                     when a waiting source is passed by more than three grants of the others, the
+                     limit that round-robin among four sources allows
+``realign``          links that number their frames from their own crossing count, which keeps
+                     running through a reset of the block. The links start 1,000 crossings ahead
+                     and are aligned by a crossing-ID load in the start-up interval. Three times
+                     over, the block is reset at a random phase, runs with every frame outside the
+                     window, and is realigned by a crossing-ID load to the links' ID, and in the
+                     second and third round every link then moves one crossing late or early. The
+                     ``NOFIRE`` words are class payloads, and no slot may Initiate before the
+                     realigned frames arrive. ``SLIPS`` and ``MISSING`` of every channel are read
+                     through snapshots and their steps checked against the link numbering: one
+                     slip and one missing frame per crossing while misaligned, no slip after the
+                     load and a missing frame for each crossing the frames cannot reach yet, and
+                     one slip after a move (with one missing frame for the move that skips an ID).
+                     The slip and missing-frame sticky bits must stay clear once the realigned links
+                     have settled, and classes must fire again after each load and each move
+===================  ===============================================================================
 
 The ``tt_token`` unit test ``age_wrap`` drives the crossing number across the wrap of the 16-bit
 coarse time, which a top-level test cannot reach in fewer than 2^24 crossings. It issues tokens
@@ -240,7 +294,10 @@ wrap exactly when its age modulo 65,536 is above ``AGE_LIMIT``.
 
 Every test prints its figures with ``FIGURE`` lines: fixed latency (slots checked), records,
 response bound (largest ``k`` and smallest margin), token conservation, APB reads predicted, busy
-filter, STATUS bits and the shadow registers taken through a swap.
+filter, STATUS bits and the shadow registers taken through a swap. The directed tests also print
+the cases they reached, for example the crossings with two competing classes, the register-map
+accesses checked, the cycles with two or more return sources waiting and the ``SLIPS`` and
+``MISSING`` steps compared in ``realign``.
 
 Results
 -------
@@ -248,7 +305,10 @@ Results
 ``make test`` was run in the CI run of commit 642efb9 and passed its 58 unit tests and 65
 top-level tests, every one from a random initial state. ``make test-long`` was run on commit
 ddeb283, whose RTL and testbench are those of 642efb9 but for the ``meet`` test, and passed in
-313 s of simulation.
+313 s of simulation. The tests ``align_window``, ``class_priority``, ``prescale_limits``,
+``lumi_scrub_read``, ``regmap``, ``return_arbiter`` and ``realign`` were added after that run, so
+the figures below do not include them. With them the list of ``make test`` holds 83 top-level
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -337,6 +397,226 @@ hot bits of channel 3 expected as ``2'b10``            ``HOT[1]`` after the ``NO
 response bound ``a+3+3k``                              response bound
 =====================================================  ===============================================
 
+Requirements trace
+------------------
+
+The table maps the requirements of the document "Requirements" to the section of the interface
+specification that defines each one and to the tests and runs that drive it. The rows follow its
+features and units, targets, invariants and corner cases. The faults that it requires to be
+counted and reported are traced case by case, as the section "Errors" of the interface
+specification lists them. Every top-level test compares every slot, record, register read and
+``irq_o`` with the model, so a requirement counts as exercised where a test drives its case. A
+row says so where a case is driven only in part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 29 22 38
+
+   * - Group
+     - Requirement
+     - Interface specification
+     - Exercised by
+   * - features
+     - one command in every crossing from 16 channels, 64 classes, 4,096 tokens and 32 partitions
+     - Parameters, Pipeline and fixed latency
+     - every test on the default build, every slot checked
+   * -
+     - look-up from the aligned word to a trigger word, lowest class first
+     - Class evaluation
+     - ``random``, ``swaps``, ``class_priority`` (every class alone, every lane-group boundary,
+       disabled classes, a class over the whole word)
+   * -
+     - 24-bit prescale factors and counters, 48-bit raw and accepted counters read through
+       snapshots
+     - Prescale, Snapshots and counters
+     - ``smoke``, ``corner``, ``random``, ``swaps``, ``class_priority`` (factor 0),
+       ``prescale_limits`` (a vetoed pass, factor bits 23 and 24). Weak: the wrap of the 24-bit
+       counter and counter values above 2^32 are not reached
+   * -
+     - token pool that throttles triggers, with token 0 reserved
+     - Token pool, Trigger decision
+     - ``tokens``, ``meet``, ``limits``, ``deadtime``, ``irq``
+   * -
+     - action word of trigger command, DAQ command and partition mask, and the four command
+       encodings
+     - Command word, Register map
+     - every test, ``smoke`` (illegal entry refused), ``nofire_readback`` (all 65 entries),
+       ``meet`` and ``swaps`` (entry changed on the swap crossing)
+   * -
+     - record and response FIFOs of the level-1 and level-2 handshake
+     - Trigger-type records, Responses
+     - ``history``, ``resp_bound`` (240 entries or more ahead), ``tokens``
+   * -
+     - responses only in crossings without a trigger, then Ignore
+     - Responses, Order of events within a crossing
+     - ``corner``, ``deadtime``, ``irq`` (response rule)
+   * -
+     - past and future interaction windows up to 2,047 crossings, a 64-record queue that feeds
+       deadtime
+     - Trigger-type records, Trigger decision
+     - ``history``, ``shadow``, ``limits``, ``deadtime``, ``irq``
+   * -
+     - luminosity bins by busy group and polarization, 48-bit sums with forwarding, two tables
+       read out during the run
+     - Luminosity
+     - ``lumi``, ``meet``, ``shadow``, ``lumi_scrub_read`` (reads while the scrub runs)
+   * -
+     - frames of payload, crossing ID and CRC-16, with CRC errors, slips, missing frames and stuck
+       bits detected and the no-fire word substituted
+     - Link frames, Alignment slots
+     - ``crc``, ``links``, ``irq``, ``rates``, ``veto``, ``realign``
+   * -
+     - alignment up to 32 crossings deep on the crossing ID, with placeholders
+     - Alignment slots, Crossing ID, event address and crossing markers
+     - ``links``, ``corner``, ``shadow``, ``align_window`` (window edges at full depth),
+       ``realign`` (block reset with links that keep counting)
+   * -
+     - rate windows of 65,536 crossings that flag hot bits and mask them at a crossing boundary
+     - Bit masks and rate monitors
+     - ``rates``, ``veto``. Weak: the reset value of ``HOT_THRESHOLD`` and stuck-at-zero masking
+       alone never meet a window end
+   * -
+     - busy glitch filter with a programmable hold
+     - Busy filter
+     - ``busy``, ``busy_reset``, ``irq``
+   * -
+     - 24-bit minimum-bias prescaler
+     - Minimum bias
+     - ``minbias``, ``corner``, ``prescale_limits`` (factor 0x800003)
+   * -
+     - three return ports through one arbiter, duplicate and unknown returns refused and counted
+     - Returns
+     - ``tokens``, ``token_random``, ``meet``, ``irq``, ``return_arbiter``. Weak: the arbitration
+       order is not predicted, only the round-robin limit is checked
+   * -
+     - age scan and reclaim by software
+     - Age scan
+     - ``tokens``, ``limits``, ``age_wrap``, ``shadow``, ``irq``, unit test ``age_wrap``
+   * -
+     - deadtime of a minimum gap and two leaky buckets, one free slot in four
+     - Trigger decision
+     - ``deadtime``, ``minbias``, ``limits``, ``irq``, run of four in every test
+   * -
+     - per-class input counters
+     - Class evaluation, Snapshots and counters
+     - ``random``, ``swaps``, ``meet``, ``lumi``, ``class_priority``. Weak: values above 2^32
+       are not reached
+   * -
+     - APB4 register and table-load port
+     - Register map, Errors
+     - ``smoke``, ``nofire_readback``, ``swaps``, ``meet``, ``regmap``
+   * -
+     - run configuration shadowed and applied at a programmed crossing
+     - Configuration shadowing and requests
+     - ``shadow``, ``rates``, ``swaps``, ``meet``
+   * -
+     - 16-bit event address with a programmable reset value and a pointer reset
+     - Crossing ID, event address and crossing markers
+     - ``reset``, ``irq``, ``live_reads``, event address of every record
+   * -
+     - records out, responses and returns in, on AXI4-Stream
+     - Ports, Trigger-type records, Responses, Returns
+     - the stream checks of every test, ``random`` (backpressure), ``history`` (stalled
+       stream), ``resp_bound``
+   * -
+     - one 360 MHz clock with a strobe in every ninth cycle
+     - Clock, crossings and phases
+     - every test, ``links`` (extra and missing strobes), ``irq`` (strobe in a wrong phase)
+   * -
+     - reset of the block alone and in mid-traffic, and an access in the first cycle after
+     - Reset
+     - ``reset`` (two resets, APB and stream transfers in the first cycle after), ``realign``
+       (three resets with the links running)
+   * -
+     - channels 4 to 16, classes 16 to 64, tokens 256 to 4,096, depth 4 to 32
+     - Parameters
+     - the four builds. Weak: ``narrow`` and ``wide`` run ``smoke`` and ``random`` only
+   * - targets
+     - command exactly three crossings after its aligned input
+     - Pipeline and fixed latency
+     - every slot of every test
+   * -
+     - every valid response in order within ``4(k+1)`` crossings
+     - Order of events within a crossing
+     - every response of every test, ``resp_bound``, ``make formal`` (response order)
+   * -
+     - tokens conserved after 10^6 random crossings with faults
+     - Token pool
+     - ``long`` (``make test-long`` only), ``token_random`` for 4,000 crossings in ``make test``
+   * -
+     - every 1- to 3-bit frame error detected, none fires a class
+     - Link frames
+     - ``crc``
+   * - invariants
+     - one command per crossing at a fixed latency
+     - Pipeline and fixed latency
+     - every test
+   * -
+     - every token free or outstanding, never both
+     - Token pool
+     - every test (no token issued while outstanding, the token counts at its quiet points),
+       the token properties bound into ``tt_token`` in every top-level test, ``make formal``
+   * -
+     - Abort and Accept only for an outstanding token
+     - Responses
+     - every test, ``token_random``, ``irq`` (bad command, bad token)
+   * -
+     - one record for every Initiate
+     - Trigger-type records
+     - every test
+   * - corner cases
+     - token returned in its issue crossing
+     - Requests that meet
+     - ``tokens``, ``meet`` (from each port)
+   * -
+     - duplicate return racing a reclaim
+     - Requests that meet
+     - ``tokens``, ``meet`` (both orders)
+   * -
+     - one luminosity bin in consecutive crossings
+     - Requests that meet, Luminosity
+     - ``lumi``, ``meet``
+   * -
+     - snapshot or configuration swap on a trigger crossing
+     - Requests that meet
+     - ``meet``, ``swaps``, ``lumi``
+   * -
+     - slip on one link while another drops frames
+     - Alignment slots
+     - ``links``
+   * - error cases
+     - bad CRC
+     - Link frames, Errors
+     - ``crc``, ``irq``
+   * -
+     - slip, missing frame
+     - Alignment slots, Errors
+     - ``links``, ``irq``, ``rates``, ``align_window``, ``realign``
+   * -
+     - hot or stuck bit
+     - Bit masks and rate monitors, Errors
+     - ``rates``, ``veto``, weak as above
+   * -
+     - busy glitch
+     - Busy filter, Errors
+     - ``busy``, ``busy_reset``, ``irq``
+   * -
+     - unknown or duplicate return, bad response command or token
+     - Returns, Responses, Errors
+     - ``tokens``, ``token_random``, ``irq``, ``return_arbiter`` (unknown returns on every source)
+   * -
+     - vetoed Initiate
+     - Trigger decision, Errors
+     - ``deadtime``, ``limits``, ``irq``
+   * -
+     - strobe in a wrong phase, request for a crossing already past
+     - Clock, crossings and phases, Configuration shadowing and requests, Errors
+     - ``irq``, ``links``
+   * -
+     - unmapped, misaligned, read-only and partial-strobe accesses, illegal action entry
+     - Register map, Errors
+     - ``smoke``, ``regmap``
+
 Known weaknesses
 ----------------
 
@@ -356,8 +636,41 @@ Known weaknesses
   sequences choose.
 * ``NOFIRE`` and ``HOT_THRESHOLD`` only show at a rate window end, so they are taken through a
   swap in ``rates`` only, on the default and small builds.
+* ``HOT_THRESHOLD`` at its reset value 0x10000, which no count can exceed, and ``LINK_CTRL`` with
+  ``STUCK0_MASK_EN`` alone never meet a window end. ``rates`` uses the thresholds 40,000 and
+  32,767 with ``LINK_CTRL`` 3 and then 1, and ``veto`` uses 16,384 with 3. Each further case
+  needs another window of 65,536 crossings.
 * The hot and stuck sticky bits are checked at two window ends of one test. Every other fault is
   injected once per build in ``irq``.
 * ``ACCEPTED[k]`` is counted from the records independently, ``RAW[k]`` only from the model
   (the testbench checks ``RAW[k] >= ACCEPTED[k]``).
+* No test takes a 48-bit counter or luminosity bin to 2^32 or above, so the high words, and the
+  latch of the high word on a low-word read, are checked with the value zero only. A test would
+  need more than 2^32 events of one counter.
+* The 24-bit prescale counter of a class with factor 0 wraps only after 2^24 wins, which takes at
+  least 17 times the crossings of ``long``, so the wrap is not simulated.
+* The model is told which returns the block accepted and does not predict the arbitration
+  order. ``return_arbiter`` checks the round-robin limit only (a waiting source passed by at most
+  three grants of the others), not which source is taken first.
+* Two reads are not checked against a rule of the interface specification:
+
+  * a read of ``ACTION_MASK`` that no read of a command word precedes. The section "Register
+    map" only says that a command-word read latches its mask for the next mask read, and the
+    model returns the last mask written or latched, of any entry. The comparison uses that
+    choice.
+  * a read of the high word of a 48-bit counter after the low word of another counter of the
+    same page. The section "Snapshots and counters" gives the latched high word of the other
+    counter, but the model does not compare such a read. With every high word at zero in the
+    tests the case could not show anyway.
+
+* A ``LUMI_SWAP_AT`` write issued while the luminosity scrub runs holds ``pready_o`` low, and with
+  it the whole APB bus, until the scrub ends. In ``lumi_scrub_read`` (``make test``) a write
+  issued in crossing ``s+4`` completed in ``s+913`` on the default build and ``s+912`` on the
+  small one, after 8,179 and 8,167 cycles (about 23 µs). The interface specification allows this
+  in the sections "Configuration shadowing and requests" and "Luminosity", and it bounds the
+  scrub at crossing ``s+1024`` in the section "Live registers". The wait stays inside the
+  testbench's APB limit of 20,000 cycles, but software sees the stall.
+* ``lumi_scrub_read`` fails when no bin read meets a running scrub. A scrub that ends by crossing
+  ``s+3`` is allowed by the interface specification, so the test would fail on such a design and
+  must then be changed.
 * Seeds are fixed. The random tests run on one to four seeds.
