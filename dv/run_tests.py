@@ -53,7 +53,7 @@ TESTS = [
     ("nofire_readback", ["default", "small"], [1], 300),
     ("age_wrap", ["default", "small"], [1], 400),
     ("busy_reset", ["default", "small"], [1, 2, 3], 400),
-    ("live_reads", ["default", "small"], [1, 2], 400),
+    ("live_reads", ["default", "small"], [1, 2, 127], 400),
     ("align_window", ["default", "small"], [1], 300),
     ("class_priority", ["default", "small"], [1], 300),
     ("prescale_limits", ["default", "small"], [1], 300),

@@ -672,7 +672,9 @@ module tt_regs
 
   always_comb begin
     status_word     = '0;
-    status_word[0]  = locked;
+    // Read data is taken a cycle before the read completes, so the locking strobe itself
+    // raises the bit to read one from the cycle after it.
+    status_word[0]  = locked || bc_strobe_i;
     status_word[1]  = marker.run;
     status_word[2]  = req_pending[REQ_SWAP];
     status_word[3]  = swap_hold_q;
