@@ -52,17 +52,14 @@ the entry can be removed. A name there that is no check fails the run.
 Results
 -------
 
-Measured by ``make coverage`` in the CI run of commit 642efb9 on 123 tests (65 top-level, 58
-unit), all of which passed and were counted. The top-level list has since grown to 83 runs with
-``align_window``, ``class_priority``, ``prescale_limits``, ``lumi_scrub_read``, ``regmap``,
-``return_arbiter`` and ``realign``, which are not in these figures and will be measured by the
-next run.
+Measured by ``make coverage`` in the CI run of commit 7c83cc5 on 143 tests (85 top-level, 58
+unit), all of which passed and were counted.
 
 =============  =======================================  =======
 Check          Result                                   Verdict
 =============  =======================================  =======
-line           99.2% (2,165 of 2,183 lines)             pass
-branch         98.8% (940 of 951 branches)              pass
+line           100.0% (2,183 of 2,183 lines)            pass
+branch         99.7% (948 of 951 branches)              pass
 cover points   30 of 30 hit                             pass
 =============  =======================================  =======
 
@@ -71,21 +68,16 @@ The exclusions took 116 lines and 60 branches out of the figures.
 Uncovered code
 --------------
 
-The summary lists the lines and arms that no test reached, per file (line numbers of commit
-642efb9).
+No line was missed. The summary lists three branch arms that no test reached (line numbers of
+commit 7c83cc5). The two of ``tt_regs`` are the zero that the specification gives ``XNUM`` and
+``XID`` before crossing 0, which no test reads.
 
-=================  ==========================================  ====================
-File               Lines                                       Branch lines
-=================  ==========================================  ====================
-``tt_class``       501 to 505                                  496
-``tt_cmd``         469, 470                                    465
-``tt_history``     324 to 326                                  324
-``tt_lumi``        131, 132                                    131
-``tt_lumi_acc``    326, 327                                    289, 324
-``tt_prescale``    424, 425, 427, 428                          418, 419
-``tt_regs``                                                    696, 698
-``tt_token``                                                   393
-=================  ==========================================  ====================
+=================  ====================  ====================================================
+File               Branch lines          Arm
+=================  ====================  ====================================================
+``tt_regs``        698, 700              ``XNUM`` and ``XID`` read before crossing 0
+``tt_token``       393                   scan phase of the state RAM with no row to scan
+=================  ====================  ====================================================
 
 Cover points
 ------------

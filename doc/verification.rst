@@ -302,13 +302,10 @@ accesses checked, the cycles with two or more return sources waiting and the ``S
 Results
 -------
 
-``make test`` was run in the CI run of commit 642efb9 and passed its 58 unit tests and 65
+``make test`` was run in the CI run of commit 7c83cc5 and passed its 58 unit tests and 85
 top-level tests, every one from a random initial state. ``make test-long`` was run on commit
-ddeb283, whose RTL and testbench are those of 642efb9 but for the ``meet`` test, and passed in
-313 s of simulation. The tests ``align_window``, ``class_priority``, ``prescale_limits``,
-``lumi_scrub_read``, ``regmap``, ``return_arbiter`` and ``realign`` were added after that run, so
-the figures below do not include them. With them the list of ``make test`` holds 83 top-level
-runs.
+d1f7392, whose RTL differs from that of 7c83cc5 only in the ``STATUS`` locked bit described
+below, and passed in 288.8 s of simulation.
 
 .. list-table::
    :header-rows: 1
@@ -318,21 +315,21 @@ runs.
      - Figure
      - Make target
    * - command word 27 cycles after its aligned input, in every crossing
-     - 738,457 of 738,457 slots carry the aligned ID of crossing ``n-4`` and match the model,
-       ``cmd_valid_o`` low in the 5,909,901 other cycles
+     - 835,887 of 835,887 slots carry the aligned ID of crossing ``n-4`` and match the model,
+       ``cmd_valid_o`` low in the 6,690,571 other cycles
      - ``make test``
    * -
      - 1,002,354 of 1,002,354 slots, 8,018,867 other cycles
      - ``make test-long``
    * - response issued within ``4(k+1)`` crossings
-     - 31,134 responses, the largest ``k`` 250 issued after 272 crossings (bound 1,004), smallest
+     - 31,960 responses, the largest ``k`` 250 issued after 272 crossings (bound 1,004), smallest
        margin 0 crossings (``k = 0``, delay 4), none after slot ``a+4+3k``
      - ``make test``
    * -
      - 122,494 responses, largest ``k`` 10, smallest margin 0 crossings (``k = 0``)
      - ``make test-long``
    * - ``FREE_COUNT + ALLOCATED_COUNT = N_TOKENS``
-     - 81 quiet points, each also with ``FREE_COUNT`` equal to the model
+     - 101 quiet points, each also with ``FREE_COUNT`` equal to the model
      - ``make test``
    * -
      - 21 quiet points over 1,002,358 crossings and 429,771 Initiates, 12,822 stale tokens
@@ -343,17 +340,18 @@ runs.
        ``CRC_ERRORS``, no Initiate from a corrupted crossing (default and small)
      - ``make test``
    * - no trigger reaches a busy partition
-     - 185,864 Initiates checked against the filtered ``busy_i`` history, 12,372 of them while a
+     - 215,992 Initiates checked against the filtered ``busy_i`` history, 12,372 of them while a
        partition was held busy by the filter with its line low, 11,090 glitches counted
      - ``make test``
    * - sticky bits and ``irq_o``
      - 18 cases per build covering all 13 fault bits other than hot and stuck, and the hot and
-       stuck bits at two window ends in ``rates``. ``irq_o`` compared with the model in 6,649,190
-       cycles, 186,539 of them high
+       stuck bits at two window ends in ``rates``. ``irq_o`` compared with the model in 7,527,776
+       cycles, 285,047 of them high
      - ``make test``
    * - every register read predicted
-     - 117,743 of 117,751 APB reads compared with the model, 75,886 of them live registers. The
-       other 8 are in the four ``smoke`` runs
+     - 151,224 of 166,250 APB reads compared with the model, 89,747 of them live registers. The
+       other 15,026 are 8 error reads of the four ``smoke`` runs and the reads of ``regmap``, whose
+       ``pslverr_o`` is checked against the testbench's own decode of the register map
      - ``make test``
    * - shadow registers effective from their swap crossing
      - 17 of 20 register groups in ``shadow`` and the other 3 in ``rates``
@@ -372,6 +370,18 @@ ALLOCATED_COUNT 27``. ``FREE_COUNT`` matched the model, and every later quiet po
 (continued with ``+MAX_ERRORS``) conserved the tokens. This points to the test's stale-token
 poller, which could reclaim a token between the two count reads. The quiet point now holds the
 poller off, and the run in the table is with that change.
+
+Seed sweep
+''''''''''
+
+Before the release, every top-level test was run on commit d1f7392 with seeds that ``make test``
+does not use: ``random`` with seeds 100 to 850 on all four builds, ``token_random``,
+``busy_reset`` and ``live_reads`` with seeds 100 to 700 on the default and small builds, and every
+other test with 65 or 66 seeds, 9,196 runs in all. None hit the watchdog or an assertion. The 42
+failures were all one fault: a ``STATUS`` read completing in the cycle after the locking strobe
+read the locked bit as zero, one cycle later than "Live registers" of the interface specification
+allows. Commit cebbbc1 corrected ``tt_regs``, and ``live_reads`` seed 127, which found it, is in
+``make test``. The sweep found no wrong command, record or counter.
 
 Deliberately broken checks
 ''''''''''''''''''''''''''
@@ -673,4 +683,8 @@ Known weaknesses
 * ``lumi_scrub_read`` fails when no bin read meets a running scrub. A scrub that ends by crossing
   ``s+3`` is allowed by the interface specification, so the test would fail on such a design and
   must then be changed.
-* Seeds are fixed. The random tests run on one to four seeds.
+* Seeds are fixed. The random tests run on one to four seeds in ``make test``, and the seed
+  sweep above was run once, on commit d1f7392.
+* No test reads ``STATUS`` in the cycle after phase 0, where the running and pending bits change.
+  In the seed sweep ``STATUS`` reads completed only in phases 2, 3, 6, 7 and 8 of the crossings
+  that raise these bits, so their edges are compared with the model in no read.

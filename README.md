@@ -105,17 +105,17 @@ These targets run outside CI:
 
 Each figure names the make target that measured it. The targets are the requirements' figures.
 `make test`, `make coverage`, `make formal` and `make mutants` are from the CI run of commit
-642efb9 (`.ci/run` in a fresh clone with an empty HOME).
+7c83cc5 (`.ci/run` in a fresh clone with an empty HOME).
 
 | Target | Result | Measured by |
 | --- | --- | --- |
-| Command exactly 3 crossings (27 cycles) after aligned input | 738,457 of 738,457 slots in `make test` and 1,002,354 of 1,002,354 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle | `make test`, `make test-long` |
+| Command exactly 3 crossings (27 cycles) after aligned input | 835,887 of 835,887 slots in `make test` and 1,002,354 of 1,002,354 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle | `make test`, `make test-long` |
 | Every valid response issued in order within 4(k+1) crossings | 247 (default) and 246 (small) responses within their bound with up to 250 entries ahead, smallest margin 0 crossings at k = 0; 122,494 in the long run | `make test` (`resp_bound`), `make test-long` |
 | Free plus outstanding tokens equal 4,096 after 10^6 random crossings with faults | 1,002,358 crossings, 429,771 Initiates, 12,822 stale tokens reclaimed, free plus allocated equal to 4,096 and FREE_COUNT equal to the model at all 21 checks | `make test-long` |
 | Every injected 1- to 3-bit frame error detected, none fires a class | 14,234 corrupted frames injected per build, 14,234 counted, no Initiate in a corrupted crossing | `make test` (`crc`) |
-| Tests | 65 top-level tests (default, small, narrow and wide builds) and 58 unit tests pass, each from a random initial state | `make test` |
-| Registers and `irq_o` against the model | 117,743 of 117,751 APB reads compared (75,886 of them live registers), `irq_o` compared in 6,649,190 cycles | `make test` |
-| Code coverage, target 90% of lines and branches | 99.2% of lines, 98.8% of branches | `make coverage` |
+| Tests | 85 top-level tests (default, small, narrow and wide builds) and 58 unit tests pass, each from a random initial state | `make test` |
+| Registers and `irq_o` against the model | 151,224 of 166,250 APB reads compared with the model (89,747 of them live registers), the others being error reads and the reads of `regmap`, which are checked for `pslverr_o` against the testbench's own decode of the register map; `irq_o` compared in 7,527,776 cycles | `make test` |
+| Code coverage, target 90% of lines and branches | 100.0% of lines, 99.7% of branches | `make coverage` |
 | Test-plan cover points | 30 of 30 hit | `make coverage` |
 | Formal proofs | token conservation and ownership (8 and 16 tokens), response ordering, unbounded by k-induction; covers reached | `make formal` |
 | Mutants | 30 in the table (M04 and M23 left it with their lines, M31 and M32 were drawn for them); 28 killed, 1 proved equivalent with eqy (M19), 1 waived (M22) | `make mutants` |
