@@ -197,8 +197,8 @@ combinational path from ``bus_req_i`` to ``bus_rsp_o`` through 14 cells, which h
 1,128 ps between the two port budgets. In the block this path runs between ``tt_regs`` and
 ``tt_token``.
 
-The whole block at the reduced size has 132,485 standard cells and 22 macros (``make synth
-TT_SIZE=reduced``, commit d1f7392). The design review (fault R9) expected 60,000 to 70,000 cells
+The whole block at the reduced size has 132,813 standard cells and 22 macros (``make synth
+TT_SIZE=reduced``, commit 7c83cc5). The design review (fault R9) expected 60,000 to 70,000 cells
 there.
 
 Layout flow
@@ -463,34 +463,39 @@ Neither simulation has timing. Verilator ignores the specify blocks of the cell 
 runs without ``-gspecify``, so both are zero-delay functional runs of the netlist.
 
 ``make gate`` ran end to end, with the options above, on the netlist of ``make synth
-TT_SIZE=reduced`` of commit d1f7392 (132,485 standard cells, 22 macros). This RTL has the
-live-register and sticky-bit changes of ``tt_regs``, ``tt_token``, ``tt_cmd`` and ``tt_history``.
-The run shared the machine with two layout runs (load average 17 to 24 on 8 cores), so its run
-times are those of a loaded machine.
+TT_SIZE=reduced`` of commit 7c83cc5 (132,813 standard cells, 22 macros). Its RTL differs from
+that of commit d1f7392 in one line of ``tt_regs``, which now reads ``STATUS`` bit 0 as one from the
+cycle after the locking strobe. The run shared the machine with two layout runs and other
+simulations (load average 13 to 18 on 8 cores), so its run times are those of a loaded machine.
 
 ==============  =========  =======================================================================
 Check           Run time   Result
 ==============  =========  =======================================================================
-``gate-smoke``  43.6 min   passes (seed 1): 2,694 command slots and 323 records compared with the
+``gate-smoke``  33.1 min   passes (seed 1): 2,694 command slots and 323 records compared with the
                            model, 352 of 354 APB reads predicted (53 of them live values) and the
                            other 2 checked for ``pslverr_o``, ``irq_o`` compared in 24,289 cycles,
                            no error
-``gate-reset``  2.8 min    passes: 600 cycles checked after the release, none with an X or Z on
+``gate-reset``  2.6 min    passes: 600 cycles checked after the release, none with an X or Z on
                            the nine outputs
 ==============  =========  =======================================================================
 
-The smoke build took 13.1 minutes of Verilator translation into 227 MB of C++ and 17.2 minutes of
-compilation at ``-O0`` with 2 jobs. The smoke test then simulated 67 µs (2,698 crossings) in
-12.9 minutes. The ``gate-reset`` build took 0.5 minutes and its simulation 2.3 minutes.
+The smoke build took 11.3 minutes of Verilator translation into 232 MB of C++ (231 files) and
+9.5 minutes of compilation at ``-O0`` with 2 jobs. The smoke test then simulated 67 µs (2,698
+crossings) in 11.9 minutes. The ``gate-reset`` build took 0.3 minutes and its simulation
+2.3 minutes.
 
 The smoke test never raises ``irq_o`` (it is low in every compared cycle) and reads
 ``IRQ_STATUS`` once. The sticky fault bits and the interrupt of ``tt_regs`` are therefore checked
-at gate level only in their cleared state.
+at gate level only in their cleared state. The test also waits for the lock before its first APB
+access, and its 49 ``STATUS`` reads all find the block locked. The changed bit 0 differs from the
+earlier RTL only before the lock, so this run does not exercise it.
 
-Earlier runs on the netlists of commit 8941975 (133,671 standard cells) and commit 56e8f11
-(168,159 standard cells) passed both checks as well, the first with the same smoke figures. The
-smoke test of 56e8f11 took 16.5 minutes of simulation against 0.2 s for the RTL, after about
-25 minutes of translation into 290 MB of C++ and 35 minutes of compilation at ``-O0``.
+Earlier runs on the netlists of commit d1f7392 (132,485 standard cells), commit 8941975
+(133,671 standard cells) and commit 56e8f11 (168,159 standard cells) passed both checks as well,
+the first two with the same smoke figures. On d1f7392 the checks took 43.6 and 2.8 minutes, with
+13.1 minutes of translation into 227 MB of C++ and 17.2 minutes of compilation. The smoke test of
+56e8f11 took 16.5 minutes of simulation against 0.2 s for the RTL, after about 25 minutes of
+translation into 290 MB of C++ and 35 minutes of compilation at ``-O0``.
 
 To show that ``gate-reset`` can fail, a copy of its testbench that never asserts ``rst_ni`` was
 run on the netlist of commit d1f7392. All nine outputs were X in every one of the 600 cycles it

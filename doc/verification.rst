@@ -304,8 +304,7 @@ Results
 
 ``make test`` was run in the CI run of commit 7c83cc5 and passed its 58 unit tests and 85
 top-level tests, every one from a random initial state. ``make test-long`` was run on commit
-d1f7392, whose RTL differs from that of 7c83cc5 only in the ``STATUS`` locked bit described
-below, and passed in 288.8 s of simulation.
+7c83cc5 and passed in 352.7 s of simulation.
 
 .. list-table::
    :header-rows: 1

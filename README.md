@@ -95,9 +95,9 @@ These targets run outside CI:
 
 | Target | What it does | Last run |
 | --- | --- | --- |
-| `make test-long` | the 10^6-crossing token test | commit ddeb283 |
-| `make model` | the Murphi model (Rumur) | commit ddeb283 |
-| `make synth` | synthesis and timing of the whole block | commit 0824b44 (default size), 8941975 (reduced size) |
+| `make test-long` | the 10^6-crossing token test | commit 7c83cc5 |
+| `make model` | the Murphi model (Rumur) | commit d1f7392 (the model has no RTL in it) |
+| `make synth` | synthesis and timing of the whole block | commit 0824b44 (default size), 7c83cc5 (reduced size) |
 | `make pnr` | layout of each unit at the reduced size | see the results below |
 | `make gate` | the reduced netlist against the model in Verilator, and from X in Icarus | see the results below |
 
@@ -122,7 +122,7 @@ Each figure names the make target that measured it. The targets are the requirem
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,915 cells, 43 RAM macros, worst setup slack +1,019.4 ps (commit 0824b44) | `make synth` |
 | Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_cmd`, `tt_regs` (RTL of commit 3bca0f7) and `tt_history` (present RTL): routed, 0 DRC violations, setup +848.2, +721.8 and +729.3 ps at WC, hold -10.3, -3.5 and -18.1 ps at BC, so `make pnr` fails for all three; `tt_class` stopped in clock-tree synthesis (hold -114.9 ps after 4,512 buffers); the other four units not yet laid out (see known issues) | `make pnr` |
-| Netlist of the reduced block | `smoke` passes against the model (2,694 slots, 323 records, 352 of 354 reads predicted), and every control output is known in the 600 cycles after reset from X (netlist of commit d1f7392, 132,485 cells, 22 macros) | `make gate` |
+| Netlist of the reduced block | `smoke` passes against the model (2,694 slots, 323 records, 352 of 354 reads predicted), and every control output is known in the 600 cycles after reset from X (netlist of commit 7c83cc5, 132,813 cells, 22 macros) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
 are tested at their ends by the small, narrow and wide builds of `make test`. The synthesis and
@@ -149,7 +149,9 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
   and with the margin alone, needed more hold buffers after clock-tree synthesis than the flow
   inserts (20 % of the instances).
 - The netlist smoke test of `make gate` never raises `irq_o` and reads `IRQ_STATUS` once, so the
-  sticky fault bits and the interrupt are checked at gate level only in their cleared state.
+  sticky fault bits and the interrupt are checked at gate level only in their cleared state. It
+  makes no APB access before the lock, so `STATUS` bit 0 in the cycle after the locking strobe is
+  not checked at gate level either.
 - `make ci` took 33 minutes in the CI run of commit 642efb9, above its 30-minute aim, on
   a machine that was also running two layouts and a netlist build.
 - M22 (reverse rotation of the return arbiter) is waived in `dv/mutants/resolutions.tsv`, because
