@@ -741,12 +741,7 @@ static void test_prescale(void) {
 static void test_registers(void) {
   start(8, 32, 1024, 16);
   int data;
-  uint32_t id = read_ok(TT_ID);
-  CHECK(id == TT_ID_VALUE, "ID %08x", id);
-  CHECK(TT_ID_MAGIC_FIELD(id) == TT_ID_MAGIC, "ID %08x magic %04x", id, TT_ID_MAGIC_FIELD(id));
-  CHECK(TT_ID_MAJOR(id) == TT_VERSION_MAJOR && TT_ID_MINOR(id) == TT_VERSION_MINOR,
-        "ID %08x reads version %u.%u, expected %u.%u", id, TT_ID_MAJOR(id), TT_ID_MINOR(id),
-        TT_VERSION_MAJOR, TT_VERSION_MINOR);
+  CHECK(read_ok(TT_ID) == TT_ID_VALUE, "ID");
   CHECK(read_ok(TT_PARAMS) == (8u | (32u << 8) | (10u << 16) | (16u << 24)), "PARAMS");
   CHECK(tt_model_apb_write(TT_ID, 1) == 1, "write to ID accepted");
   CHECK(tt_model_apb_write(0x0008, 1) == 1, "unmapped write accepted");
