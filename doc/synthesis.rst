@@ -423,14 +423,37 @@ buffers (20 % of the instances):
      - 2,764
      - 4,512
 
-In the last ``tt_class`` run the worst hold slack before repair was -250.7 ps, at flops that take
-port inputs (``res_d``, ``bad_q``). Its die is sized for ten macros, so its clock tree is deeper
-than those of ``tt_cmd`` and ``tt_regs`` and reaches these flops well after the 150 ps of the port
-clock. After 4,512 buffers the worst hold slack was still -114.9 ps. A port latency taken from
-the unit's own tree, or fewer, larger macros for the class lanes, are the next things to try.
+In the last of these ``tt_class`` runs the worst hold slack before repair was -250.7 ps, on a
+path from an input port at WC. Its die is sized for ten macros, so its clock tree is deeper than
+those of ``tt_cmd`` and ``tt_regs`` and reaches the registers well after the 150 ps of the port
+clock. After 4,512 buffers the worst hold slack was still -114.9 ps.
 
-The other units (``tt_link_rx``, ``tt_prescale``, ``tt_token`` and ``tt_lumi``) have no finished
-layout yet.
+Runs with the port reference and the hold repair of ``syn/cts_repair.tcl`` (RTL of commit
+c94bce7, which for these units is that of the present RTL):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Standard cells after CTS (hold buffers)
+     - Hold BC, setup WC after CTS (ps)
+   * - ``tt_class``
+     - stopped in global route with 104 overflows after 30 extra iterations (``GRT-0116``)
+     - 27,532 (4,994)
+     - 25.0, 614.6
+
+The clock tree of ``tt_class`` took its port reference from a register at 273.5 ps at BC, and
+2,635 hold endpoints were padded to the 25 ps margin. The routing demand of the whole die was
+12.8 % of its resources, so the overflow lies in small regions. We expect them at the pins of
+the RAM macros, which carry 256 write-data inputs and 256 read-data outputs each and draw most of
+the hold buffers (the register-to-macro paths), but the congestion map was not examined. Fewer
+macros for the class lanes, or a wider macro halo, are the next things to try.
+
+Runs stopped by us in detailed route, to give their slot to the runs above (RTL of commit
+d1f7392, flow without the port reference): ``tt_link_rx`` and ``tt_token``. After the repair of
+global route they had no setup violation and 7 and 1 hold endpoints left, repaired with as many
+buffers.
 
 Gate-level checks
 -----------------

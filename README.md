@@ -121,7 +121,7 @@ Each figure names the make target that measured it. The targets are the requirem
 | Mutants | 30 in the table (M04 and M23 left it with their lines, M31 and M32 were drawn for them); 28 killed, 1 proved equivalent with eqy (M19), 1 waived (M22) | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,915 cells, 43 RAM macros, worst setup slack +1,019.4 ps (commit 0824b44) | `make synth` |
-| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_cmd`, `tt_regs` (RTL of commit 3bca0f7) and `tt_history` (present RTL): routed, 0 DRC violations, setup +848.2, +721.8 and +729.3 ps at WC, hold -10.3, -3.5 and -18.1 ps at BC, so `make pnr` fails for all three; `tt_class` stopped in clock-tree synthesis (hold -114.9 ps after 4,512 buffers); the other four units not yet laid out (see known issues) | `make pnr` |
+| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_cmd`, `tt_regs` (RTL of commit 3bca0f7) and `tt_history`: routed, 0 DRC violations, setup +848.2, +721.8 and +729.3 ps at WC, hold -10.3, -3.5 and -18.1 ps at BC, so `make pnr` fails for all three; `tt_class` stopped in global route (104 overflows); `tt_prescale` and `tt_lumi` running with the present flow; `tt_link_rx` and `tt_token` not laid out (see known issues) | `make pnr` |
 | Netlist of the reduced block | `smoke` passes against the model (2,694 slots, 323 records, 352 of 354 reads predicted), and every control output is known in the 600 cycles after reset from X (netlist of commit 7c83cc5, 132,813 cells, 22 macros) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
@@ -132,22 +132,21 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
 
 ## Known issues
 
-- Layout: `make pnr` fails for `tt_cmd`, `tt_regs` and `tt_history`, the units laid out to the
-  end so far. They route cleanly and meet setup, but miss hold at BC by 10.3, 3.5 and 18.1 ps on
-  short paths (into the record macro for `tt_history`) once the routed parasitics are extracted.
-  A second attempt at `tt_cmd` and `tt_regs`, with a 20 ps hold margin in the flow's repair,
-  stopped in clock-tree synthesis at the flow's limit of hold buffers. `tt_class` (now 16,496 cells, under the 40,000-cell limit) stopped in
-  clock-tree synthesis in both of its runs, with hold still at -114.9 ps after 4,512 buffers,
-  because its tree, spread over ten macros, reaches the flops behind its ports long after the
-  150 ps port clock. `tt_link_rx`, `tt_prescale`, `tt_token` and `tt_lumi` have no finished
-  layout yet.
-- The unit layouts time the ports against a virtual clock that reaches the far-side registers
-  150 ps after `clk_i`, one figure for every unit. The trees of `tt_cmd` and `tt_regs` measured 83
-  to 121 ps at the fast corner, so their port hold paths are credited up to 67 ps more than a
-  register on a tree of that size would give, while the tree of `tt_class` arrives much later
-  than 150 ps. Runs with an early latency of 80 ps for hold together with a 20 ps hold margin,
-  and with the margin alone, needed more hold buffers after clock-tree synthesis than the flow
-  inserts (20 % of the instances).
+- Layout: `make pnr` has passed for no unit yet. `tt_cmd`, `tt_regs` (RTL of commit 3bca0f7) and
+  `tt_history` route cleanly and meet setup, but miss hold at BC by 10.3, 3.5 and 18.1 ps once
+  the routed parasitics are extracted. Those runs timed the ports against a virtual clock 150 ps
+  after `clk_i`, and a second attempt at `tt_cmd` and `tt_regs` with a 20 ps hold margin stopped
+  in clock-tree synthesis at the flow's limit of hold buffers.
+- The flow now times the ports from a register of the unit's own clock tree after clock-tree
+  synthesis and pads hold to 25 ps with no buffer limit (doc/synthesis.rst, "Clock tree and hold
+  repair"). `tt_cmd`, `tt_regs` and `tt_history` have not been laid out again with it, and the
+  margin is not yet shown to cover the drop of hold slack in detailed route. It costs cells:
+  `tt_prescale` took 11,951 hold buffers and `tt_class` 4,994.
+- `tt_class` (16,496 cells before layout) has failed in three runs: twice in clock-tree synthesis
+  at the flow's buffer limit, and once, with the flow above, in global route with 104 overflows
+  near its ten RAM macros. Its macro clock pins arrive up to 173 ps after its registers at BC.
+- `tt_link_rx` and `tt_token` have no finished layout. Their runs with the earlier flow were
+  stopped in detailed route to free the two layout slots for the flow above.
 - The netlist smoke test of `make gate` never raises `irq_o` and reads `IRQ_STATUS` once, so the
   sticky fault bits and the interrupt are checked at gate level only in their cleared state. It
   makes no APB access before the lock, so `STATUS` bit 0 in the cycle after the locking strobe is
