@@ -389,9 +389,29 @@ Completed runs (``make pnr``):
      - 0
      - 0
      - 53.3
+   * - ``tt_prescale``
+     - c94bce7
+     - 38,047
+     - 0
+     - 9,348 / 9,751
+     - 535.3, 0
+     - 17.9, 0
+     - 0
+     - 0
+     - 129.1
 
-All three runs route every net without a router DRC violation and meet setup at WC, with
-721.8 ps or more to spare. Hold at BC fails by a few picoseconds on short paths: the worst of
+``tt_prescale`` passes ``make pnr``. It ran with the port reference and hold repair of
+``syn/cts_repair.tcl``: its ports count from a register at 171.3 ps at BC, the repair after
+clock-tree synthesis padded 5,146 hold endpoints to the 25 ps margin with 11,951 buffers, and
+the repair after global route added 9 more. Detailed route with the extracted parasitics then
+took the worst hold slack at BC from 25.0 to 17.9 ps. Hold at WC is 59.7 ps and setup at BC
+1,265.5 ps. The hold buffers take the unit from 25,891 cells before layout to 38,047, close to
+the limit of 40,000.
+
+The other three runs in the table ran with the earlier flow, which timed the ports against the
+virtual port clock alone and repaired hold without a margin. They route every net without a
+router DRC violation and meet setup at WC, with 721.8 ps or more to spare. Hold at BC fails by a
+few picoseconds on short paths: the worst of
 ``tt_regs`` is a flop that feeds itself through one gate, with 7 ps of clock skew against the
 50 ps uncertainty, and the worst of ``tt_history`` runs from a flop into the data input of its
 record macro, whose hold time is 50 ps. The flow repairs hold after clock-tree synthesis and after
