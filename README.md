@@ -152,10 +152,19 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
   sticky fault bits and the interrupt are checked at gate level only in their cleared state. It
   makes no APB access before the lock, so `STATUS` bit 0 in the cycle after the locking strobe is
   not checked at gate level either.
-- `make ci` took 33 minutes in the CI run of commit 642efb9, above its 30-minute aim, on
-  a machine that was also running two layouts and a netlist build.
+- `make ci` took 51 minutes in the CI run of commit 7c83cc5, above its 30-minute aim. The
+  machine was also running two layouts, a netlist synthesis and a gate-level build (load average
+  13 to 18 on 8 cores), and `make test` alone took 27 minutes of it. The stages now run side by
+  side, which has not yet been timed on a quiet machine.
 - M22 (reverse rotation of the return arbiter) is waived in `dv/mutants/resolutions.tsv`, because
-  the specification leaves the rotation free.
+  the specification leaves the rotation free. The round-robin limit that `return_arbiter` checks
+  holds for either rotation, so it does not kill M22 either.
+- A `LUMI_SWAP_AT` write issued while the luminosity scrub runs holds `pready_o` low, and with it
+  the APB bus, until the scrub ends: about 8,200 cycles (23 µs) in `lumi_scrub_read`. The
+  specification allows it, but software sees the stall.
+- The other weaknesses of the tests are listed in doc/verification.rst, "Known weaknesses". Among
+  them: no 48-bit counter passes 2^32, so the high words are read as zero only, and no `STATUS`
+  read falls in the cycle where the running and pending bits change.
 - The token proofs run at pools of 8 and 16 tokens, below the build range, through
   `TT_N_TOKENS`, because the ownership invariant grows with the square of the pool. Their
   concurrent SVA versions (`formal/*_sva.sv`) run in every top-level test and in the `tt_token`
