@@ -138,8 +138,8 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
   after `clk_i`, and a second attempt at `tt_cmd` and `tt_regs` with a 20 ps hold margin stopped
   in clock-tree synthesis at the flow's limit of hold buffers.
 - The flow now times the ports from a register of the unit's own clock tree after clock-tree
-  synthesis and pads hold to 25 ps with no buffer limit (doc/synthesis.rst, "Clock tree and hold
-  repair"). In `tt_prescale`, its one finished run, detailed route took 7.1 ps of the margin.
+  synthesis and pads hold to 25 ps with no buffer limit ("Synthesis and timing", section "Clock tree
+  and hold repair"). In `tt_prescale`, its one finished run, detailed route took 7.1 ps of the margin.
   `tt_cmd`, `tt_regs` and `tt_history` have not been laid out with it to the end. The margin
   costs cells: `tt_prescale` grew from 25,891 to 38,047 cells with 11,960 hold buffers, close to
   the 40,000-cell limit, and `tt_class` took 4,994.
@@ -162,7 +162,8 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
 - A `LUMI_SWAP_AT` write issued while the luminosity scrub runs holds `pready_o` low, and with it
   the APB bus, until the scrub ends: about 8,200 cycles (23 µs) in `lumi_scrub_read`. The
   specification allows it, but software sees the stall.
-- The other weaknesses of the tests are listed in doc/verification.rst, "Known weaknesses". Among
+- The other weaknesses of the tests are listed in "Verification", section "Known
+  weaknesses". Among
   them: no 48-bit counter passes 2^32, so the high words are read as zero only, and no `STATUS`
   read falls in the cycle where the running and pending bits change.
 - The token proofs run at pools of 8 and 16 tokens, below the build range, through
