@@ -399,12 +399,27 @@ Completed runs (``make pnr``):
      - 0
      - 0
      - 129.1
+   * - ``tt_lumi``
+     - c94bce7
+     - 24,361
+     - 8
+     - 72,652 / 73,798
+     - 920.4, 0
+     - 15.2, 0
+     - 0
+     - 0
+     - 84.1
 
-``tt_prescale`` passes ``make pnr``. It ran with the port reference and hold repair of
-``syn/cts_repair.tcl``: its ports count from a register at 171.3 ps at BC, the repair after
-clock-tree synthesis padded 5,146 hold endpoints to the 25 ps margin with 11,951 buffers, and
-the repair after global route added 9 more. Detailed route with the extracted parasitics then
-took the worst hold slack at BC from 25.0 to 17.9 ps. Hold at WC is 59.7 ps and setup at BC
+``tt_prescale`` and ``tt_lumi`` pass ``make pnr``. They ran with the port reference and hold
+repair of ``syn/cts_repair.tcl``. In ``tt_lumi`` the ports count from a register at 263.1 ps at
+BC, 2,771 hold endpoints took 7,895 buffers after clock-tree synthesis, and detailed route took
+the worst hold slack at BC from 25.0 to 15.2 ps, with hold at WC 60.2 ps. Its 8 macros set a
+die of 73,798 µm².
+
+In ``tt_prescale`` the ports count from a register at 171.3 ps at BC. The repair after
+clock-tree synthesis padded 5,146 hold endpoints to the 25 ps margin with 11,951 buffers, and the
+repair after global route added 9 more. Detailed route with the extracted parasitics then took
+the worst hold slack at BC from 25.0 to 17.9 ps. Hold at WC is 59.7 ps and setup at BC
 1,265.5 ps. The hold buffers take the unit from 25,891 cells before layout to 38,047, close to
 the limit of 40,000.
 
