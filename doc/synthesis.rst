@@ -409,9 +409,22 @@ Completed runs (``make pnr``):
      - 0
      - 0
      - 84.1
+   * - ``tt_regs``
+     - 4e65c47
+     - 15,800
+     - 0
+     - 3,255 / 3,504
+     - 768.3, 0
+     - 18.8, 0
+     - 0
+     - 0
+     - 34.0
 
-``tt_prescale`` and ``tt_lumi`` pass ``make pnr``. They ran with the port reference and hold
-repair of ``syn/cts_repair.tcl``. In ``tt_lumi`` the ports count from a register at 263.1 ps at
+``tt_prescale``, ``tt_lumi`` and ``tt_regs`` pass ``make pnr``. They ran with the port reference
+and hold repair of ``syn/cts_repair.tcl``. In ``tt_regs`` (present RTL) the ports count from a
+register at 112.8 ps at BC, 1,621 hold endpoints took 3,777 buffers after clock-tree synthesis
+and 4 more after global route, and detailed route took the worst hold slack at BC from 25.0 to
+18.8 ps, with hold at WC 57.4 ps. In ``tt_lumi`` the ports count from a register at 263.1 ps at
 BC, 2,771 hold endpoints took 7,895 buffers after clock-tree synthesis, and detailed route took
 the worst hold slack at BC from 25.0 to 15.2 ps, with hold at WC 60.2 ps. Its 8 macros set a
 die of 73,798 µm².
@@ -423,7 +436,8 @@ the worst hold slack at BC from 25.0 to 17.9 ps. Hold at WC is 59.7 ps and setup
 1,265.5 ps. The hold buffers take the unit from 25,891 cells before layout to 38,047, close to
 the limit of 40,000.
 
-The other three runs in the table ran with the earlier flow, which timed the ports against the
+The first three runs in the table (``tt_cmd``, the earlier ``tt_regs`` run and ``tt_history``)
+ran with the earlier flow, which timed the ports against the
 virtual port clock alone and repaired hold without a margin. They route every net without a
 router DRC violation and meet setup at WC, with 721.8 ps or more to spare. Hold at BC fails by a
 few picoseconds on short paths: the worst of
@@ -431,8 +445,8 @@ few picoseconds on short paths: the worst of
 50 ps uncertainty, and the worst of ``tt_history`` runs from a flop into the data input of its
 record macro, whose hold time is 50 ps. The flow repairs hold after clock-tree synthesis and after
 global route with the estimated parasitics, and the extracted parasitics of the routed layout then
-take these paths just below zero. ``make pnr`` therefore fails for all three. The RTL of
-``tt_cmd`` and ``tt_regs`` is that of commit 3bca0f7, before their live-register changes, and
+take these paths just below zero. ``make pnr`` therefore failed for all three. The RTL of
+``tt_cmd`` and of that ``tt_regs`` run is that of commit 3bca0f7, before their live-register changes, and
 that of ``tt_history`` is the present one.
 
 Runs that stopped in clock-tree synthesis, because the hold repair reached the flow's limit of

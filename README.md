@@ -121,7 +121,7 @@ Each figure names the make target that measured it. The targets are the requirem
 | Mutants | 30 in the table (M04 and M23 left it with their lines, M31 and M32 were drawn for them); 28 killed, 1 proved equivalent with eqy (M19), 1 waived (M22) | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,915 cells, 43 RAM macros, worst setup slack +1,019.4 ps (commit 0824b44) | `make synth` |
-| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_cmd`, `tt_regs` (RTL of commit 3bca0f7) and `tt_history`: routed, 0 DRC violations, setup +848.2, +721.8 and +729.3 ps at WC, hold -10.3, -3.5 and -18.1 ps at BC, so `make pnr` fails for all three; `tt_prescale` and `tt_lumi` (present flow): pass, 38,047 and 24,361 cells, 0 DRC violations, setup +535.3 and +920.4 ps at WC, hold +17.9 and +15.2 ps at BC; `tt_class` stopped in global route (104 overflows); `tt_link_rx` and `tt_token` not laid out (see known issues) | `make pnr` |
+| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_prescale`, `tt_lumi` and `tt_regs` (present flow and RTL): pass, 38,047, 24,361 and 15,800 cells, 0 DRC violations, setup +535.3, +920.4 and +768.3 ps at WC, hold +17.9, +15.2 and +18.8 ps at BC; `tt_cmd` and `tt_history` (earlier flow): routed, 0 DRC violations, setup +848.2 and +729.3 ps at WC, hold -10.3 and -18.1 ps at BC, so `make pnr` fails for both; `tt_class` stopped in global route (104 overflows); `tt_link_rx` and `tt_token` not laid out (see known issues) | `make pnr` |
 | Netlist of the reduced block | `smoke` passes against the model (2,694 slots, 323 records, 352 of 354 reads predicted), and every control output is known in the 600 cycles after reset from X (netlist of commit 7c83cc5, 132,813 cells, 22 macros) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
@@ -132,16 +132,15 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
 
 ## Known issues
 
-- Layout: `make pnr` has passed for `tt_prescale` and `tt_lumi`. `tt_cmd`, `tt_regs` (RTL of commit 3bca0f7) and
-  `tt_history` route cleanly and meet setup, but miss hold at BC by 10.3, 3.5 and 18.1 ps once
-  the routed parasitics are extracted. Those runs timed the ports against a virtual clock 150 ps
-  after `clk_i`, and a second attempt at `tt_cmd` and `tt_regs` with a 20 ps hold margin stopped
+- Layout: `make pnr` has passed for `tt_prescale`, `tt_lumi` and `tt_regs`. `tt_cmd` (RTL of
+  commit 3bca0f7) and `tt_history` route cleanly and meet setup, but miss hold at BC by 10.3 and
+  18.1 ps once the routed parasitics are extracted. Those runs timed the ports against a virtual
+  clock 150 ps after `clk_i`, and a second attempt at `tt_cmd` with a 20 ps hold margin stopped
   in clock-tree synthesis at the flow's limit of hold buffers.
 - The flow now times the ports from a register of the unit's own clock tree after clock-tree
   synthesis and pads hold to 25 ps with no buffer limit ("Synthesis and timing", section "Clock tree
-  and hold repair"). In its two finished runs, detailed route took 7.1 ps (`tt_prescale`) and 9.8 ps (`tt_lumi`)
-  of the margin.
-  `tt_cmd`, `tt_regs` and `tt_history` have not been laid out with it to the end. The margin
+  and hold repair"). In its three finished runs, detailed route took 7.1 ps (`tt_prescale`), 9.8 ps (`tt_lumi`)
+  and 6.2 ps (`tt_regs`) of the margin. `tt_cmd` and `tt_history` have not been laid out with it. The margin
   costs cells: `tt_prescale` grew from 25,891 to 38,047 cells with 11,960 hold buffers, close to
   the 40,000-cell limit, and `tt_class` took 4,994.
 - `tt_class` (16,496 cells before layout) has failed in three runs: twice in clock-tree synthesis
