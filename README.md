@@ -145,7 +145,9 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
   the 40,000-cell limit, and `tt_class` took 4,994.
 - `tt_class` (16,496 cells before layout) has failed in three runs: twice in clock-tree synthesis
   at the flow's buffer limit, and once, with the flow above, in global route with 104 overflows
-  near its ten RAM macros. Its macro clock pins arrive up to 173 ps after its registers at BC.
+  (where they lie was not examined). Its ten RAM macros hang on a clock net of their own, whose
+  pins arrive up to 173 ps after its registers at BC. Fewer macros for the class lanes are the
+  next thing to try.
 - `tt_link_rx` and `tt_token` have no finished layout. Their runs with the earlier flow were
   stopped in detailed route to free the two layout slots for the flow above.
 - The netlist smoke test of `make gate` never raises `irq_o` and reads `IRQ_STATUS` once, so the
