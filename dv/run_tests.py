@@ -117,7 +117,23 @@ def known_reason(known, test_id):
     return None
 
 
+def print_verdict(test_id, ok, reason, elapsed, listed, where=""):
+    """Print one test's verdict, with its known-issue entry if listed, and return its kind."""
+    if ok:
+        print(f"PASS  {test_id} ({elapsed:.1f} s)")
+        if listed:
+            print(f"      {test_id} is listed as a known issue but passed: {listed}")
+        return "pass"
+    if listed:
+        print(f"KNOWN {test_id} ({elapsed:.1f} s): {reason}{where}")
+        print(f"      known issue: {listed}")
+        return "known"
+    print(f"FAIL  {test_id} ({elapsed:.1f} s): {reason}{where}")
+    return "fail"
+
+
 # BUILD
+
 def build_variant(variant, build_root, jobs):
     verilator = os.environ.get("VERILATOR", "verilator")
     if shutil.which(verilator) is None:
@@ -275,20 +291,11 @@ def main():
     failed = 0
     known_failures = 0
     for test_id, ok, reason, elapsed, log_path in results:
-        listed = known_reason(known, test_id)
         where = f" [{log_path}]" if log_path and not ok else ""
-        if ok:
-            passed += 1
-            print(f"PASS  {test_id} ({elapsed:.1f} s)")
-            if listed:
-                print(f"      {test_id} is listed as a known issue but passed: {listed}")
-        elif listed:
-            known_failures += 1
-            print(f"KNOWN {test_id} ({elapsed:.1f} s): {reason}{where}")
-            print(f"      known issue: {listed}")
-        else:
-            failed += 1
-            print(f"FAIL  {test_id} ({elapsed:.1f} s): {reason}{where}")
+        verdict = print_verdict(test_id, ok, reason, elapsed, known_reason(known, test_id), where)
+        passed += verdict == "pass"
+        known_failures += verdict == "known"
+        failed += verdict == "fail"
     if known_failures:
         print(f"{known_failures} known issues failed as listed")
     print(f"{passed} passed, {failed} failed")

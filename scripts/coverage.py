@@ -224,22 +224,15 @@ def main():
     files = []
     for test_id, ok, reason, elapsed, data in results or []:
         listed = test_id.startswith("tb/") and run_tests.known_reason(known_tests, test_id[3:])
+        verdict = run_tests.print_verdict(test_id, ok, reason, elapsed, listed)
+        tests_passed += verdict == "pass"
+        tests_known += verdict == "known"
+        tests_failed += verdict == "fail"
         if ok:
-            tests_passed += 1
-            print(f"PASS  {test_id} ({elapsed:.1f} s)")
-            if listed:
-                print(f"      {test_id} is listed as a known issue but passed: {listed}")
             if data.exists():
                 files.append(data)
             else:
                 errors.append(f"{test_id}: no coverage data")
-        elif listed:
-            tests_known += 1
-            print(f"KNOWN {test_id} ({elapsed:.1f} s): {reason}")
-            print(f"      known issue: {listed}")
-        else:
-            tests_failed += 1
-            print(f"FAIL  {test_id} ({elapsed:.1f} s): {reason}")
     if results is not None:
         print(f"{tests_passed} tests passed, {tests_failed} failed, {tests_known} known issues")
         print(f"{len(files)} of {len(results)} tests counted")
