@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work against the requirements alone. Concrete cases were
-worked through it, and every fault that a case could show was recorded. A second reading of the
-plan added the cases S1 to S3. The table keeps each fault, its fix and the test or run that
-covers it.
+We reviewed the planned design against the requirements alone, before any RTL was written.
+Concrete cases were worked through it, and every fault that a case could show was recorded. A
+second reading added the cases S1 to S3. The table keeps each fault, its fix and the test or run
+that covers it.
 
 Faults and fixes
 ----------------
@@ -49,7 +49,8 @@ Faults and fixes
      - high
      - Masked bits travel as a vector beside the word. A class that reads a masked bit cannot
        fire, nor count as an input or an interaction.
-     - ``veto`` (a veto bit that goes hot with auto-mask, one masked by software, one stuck at zero: the class never fires once the bit is masked)
+     - ``veto`` (a veto bit that goes hot with auto-mask, one masked by software and one stuck
+       at zero, after which the class never fires)
    * - R5
      - After a reset of the block alone, the local crossing ID restarts and every channel slips
        for ever. A positional FIFO also never re-absorbs a one-crossing slip.
@@ -77,16 +78,17 @@ Faults and fixes
      - A response burst at one beat per cycle writes the single-port response RAM every cycle,
        so the head cannot be read and the bound is missed.
      - medium
-     - At most one response is accepted per crossing, which leaves the head reads their cycles.
+     - At most one response is accepted per crossing, which leaves the other cycles of the
+       crossing to the head reads.
      - ``resp_bound`` (full-rate response burst)
    * - R9
      - Even at 4 channels, 16 classes and 256 tokens the block stays near 60,000 to 70,000
        cells, because the busy logic, luminosity, response FIFO and queue do not shrink.
      - medium
-     - make pnr runs unit by unit at reduced sizes from one configuration and SDC, and make synth
-       covers the whole block.
+     - ``make pnr`` runs unit by unit at reduced sizes from one configuration and SDC, and
+       ``make synth`` covers the whole block.
      - ``make synth`` (cells per unit at both sizes), ``make pnr`` (unit layouts at the reduced
-       size, with the units run so far listed in the synthesis notes)
+       size, passing for three of the eight units, see below)
    * - R10
      - The listed record fields add up to 137 bits against a one-beat 128-bit record.
      - low
@@ -109,7 +111,8 @@ Faults and fixes
      - ``corner`` (old frames after a crossing-ID load), ``tt_link_rx`` unit test ``flush``
    * - S2
      - With an equality compare, lowering a prescale or minimum-bias factor below the running
-       count silences the class until the 24-bit counter wraps (up to about 46 hours).
+       count silences the class until the 24-bit counter wraps, which takes up to 2^24 wins of
+       the class, or up to 2^24 crossings (0.42 s) for minimum bias.
      - medium
      - Both prescalers fire and clear when the stepped count is greater than or equal to the
        factor. Factor zero still disables.
@@ -121,3 +124,18 @@ Faults and fixes
      - A response accepted in crossing a is checked and staged in crossing a+1 and can take slot
        a+2.
      - ``corner`` (response into an empty FIFO), ``make model``
+
+Runs
+----
+
+Every test named in the table is part of ``make test``, the ``tt_link_rx`` unit test ``flush``
+included, and all of them passed in the CI run of commit 7c83cc5 ("Verification", section
+"Results"). The SVA properties of R1 are bound into ``tt_token`` in every top-level test and in
+every ``tt_token`` unit test. ``make model`` found no error on commit d1f7392 ("Protocol model",
+section "Sizes and results").
+
+R9 is still open. ``make pnr`` passes for ``tt_prescale``, ``tt_lumi`` and ``tt_regs``, misses
+hold at BC for ``tt_cmd`` and ``tt_history`` (earlier flow), stopped in global route for
+``tt_class``, and has no finished run for ``tt_link_rx`` and ``tt_token``. The block at the
+reduced size is also larger than the estimate in the failing case. Both are given in "Synthesis
+and timing", sections "Unit runs at reduced size" and "Layout results".

@@ -1,7 +1,7 @@
 Tattler-TCU interface specification
 ===================================
 
-Tattler-TCU takes 16 aligned trigger input channels and 32 partition busy lines, evaluates 64
+Tattler-TCU aligns 16 trigger input channels, takes 32 partition busy lines, evaluates 64
 trigger classes and a minimum-bias generator, and issues one 64-bit command word every bunch
 crossing, exactly three crossings after the crossing's aligned input. It hands out event tokens
 from a pool of 4,096, takes Abort and Accept responses from Level-1 and Level-2, takes tokens back
@@ -201,13 +201,12 @@ and before masking, over windows of 65,536 running crossings. Window ``k`` is al
 
 The hot, stuck-at-one and stuck-at-zero flag vectors are replaced at every window end. Reads of
 the flags and of the automatic masks in the crossing of a window end and the one after may return
-the old or the new values. When
-``AUTO_MASK_EN`` is set, a bit flagged hot gets its automatic mask bit, and when
-``STUCK0_MASK_EN`` is set, so does a bit flagged stuck at zero. Automatic masks apply from the
-first crossing of the next window and stay until software clears them. A bit is newly flagged
-when its flag is set at a window end and was clear after the previous window end. Every newly
-flagged bit counts one hot or stuck event for its channel and raises the matching sticky status
-bit.
+the old or the new values. When ``AUTO_MASK_EN`` is set, a bit flagged hot gets its automatic mask
+bit, and when ``STUCK0_MASK_EN`` is set, so does a bit flagged stuck at zero. Automatic masks
+apply from the first crossing of the next window and stay until software clears them. A bit is
+newly flagged when its flag is set at a window end and was clear after the previous window end.
+Every newly flagged bit counts one hot or stuck event for its channel and raises the matching
+sticky status bit.
 
 Class evaluation
 ----------------
@@ -235,8 +234,9 @@ Busy filter
 Each busy line is filtered every cycle. A line is busy at once when ``busy_i`` is high, and goes
 idle only after ``BUSY_HOLD`` consecutive low samples. With ``r`` the count of consecutive low
 samples before the current cycle, a high sample with ``0 < r < BUSY_HOLD`` is a rejected glitch,
-counted per partition. ``BUSY_HOLD = 0`` passes the line through. After reset every line is idle, with its count of
-low samples saturated at 65,535, so the first high sample is never a glitch.
+counted per partition. ``BUSY_HOLD = 0`` passes the line through. After reset every line is
+idle, with its count of low samples saturated at 65,535, so the first high sample is never a
+glitch.
 
 The filter runs from the first cycle after reset, also before the lock and in the cycles up to
 crossing 0. ``BUSY_HOLD`` keeps its reset value 0 until the first swap applies it, so a line is not
@@ -262,11 +262,11 @@ Prescale
 Each class has a 24-bit factor and counter. On every running crossing that class ``k`` wins, its
 raw counter steps, and its counter steps to ``n+1``. When the factor ``f`` is not zero and
 ``n+1 >= f`` the class passes and its counter clears, else the counter keeps ``n+1`` (with factor
-0 the counter keeps stepping and wraps at 24 bits). Factor ``n``
-therefore passes every ``n``-th win, and factor 0 passes nothing. The counter clears on a pass even
-when the Initiate is then vetoed. The accepted counter steps when the Initiate is issued for the
-class. Minimum bias has its own raw counter (crossings with a request) and accepted counter
-(Initiates issued with the minimum-bias entry).
+0 the counter keeps stepping and wraps at 24 bits). Factor ``n`` therefore passes every ``n``-th
+win, and factor 0 passes nothing. The counter clears on a pass even when the Initiate is then
+vetoed. The accepted counter steps when the Initiate is issued for the class. Minimum bias has its
+own raw counter (crossings with a request) and accepted counter (Initiates issued with the
+minimum-bias entry).
 
 Trigger decision
 ----------------
@@ -298,8 +298,8 @@ response           a response waits, and slots ``n-1`` and ``n-2`` both carry In
 
 Each bucket has a level and a leak counter. In every C1 of a running crossing, first the leak
 counter steps, and when it is then equal to or above ``BUCKETi_PERIOD`` it clears and the level
-falls by one (not below zero). Then the rule is checked. An Initiate then raises the level by one. A bucket with
-period 0 holds level and counter at zero.
+falls by one (not below zero). Then the rule is checked, and an Initiate raises the level by
+one. A bucket with period 0 holds level and counter at zero.
 
 Token pool
 ----------
@@ -478,10 +478,10 @@ values then become the active ones. Comparisons use the 32-bit crossing number. 
 a request register before its request is raised replaces the crossing.
 
 Two settings act on port events rather than on aligned crossings. ``BUSY_HOLD`` applies to the
-busy filter from the first cycle of port crossing ``s+1``, with the low samples taken before it
-counted in ``r``, so a raised hold makes a line that went low less than the new hold ago busy
-again, and ``AGE_LIMIT`` to the age scans of
-port crossings ``s+3`` and later. ``ALIGN_LATENCY`` applies to ``A(s)``.
+busy filter from the first cycle of port crossing ``s+1``. The low samples taken before that
+cycle count in ``r``, so a raised hold makes a line busy again when it went low less than the
+new hold ago. ``AGE_LIMIT`` applies to the age scans of port crossings ``s+3`` and later.
+``ALIGN_LATENCY`` applies to ``A(s)``.
 
 ``SNAP_AT``, ``LUMI_SWAP_AT``, ``PTR_RESET_AT`` and ``XID_LOAD_AT`` work the same way. The
 request registers, ``EVT_RESET_VALUE`` and ``XID_LOAD_VALUE`` are not shadowed.
@@ -522,8 +522,8 @@ TIMING_FAULTS, LATE_REQUESTS                                       port crossing
 =================================================================  ======================  ===========
 
 INITIATES, ABORTS and ACCEPTS of a snapshot at ``s`` therefore cover the slots up to and including
-slot ``s+3``. Reads of a snapshot counter wait while its snapshot is being copied. A read completed from port
-crossing ``s+4`` on returns the new snapshot.
+slot ``s+3``. Reads of a snapshot counter wait while its snapshot is being copied. A read
+completed from port crossing ``s+4`` on returns the new snapshot.
 
 A 48-bit value is read as two words. Reading the low word latches the high word, and the next
 read of the high word of the same page returns the latched value, so the value never tears.

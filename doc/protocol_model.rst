@@ -19,12 +19,13 @@ response rule, because the other rules only add empty slots.
 
 The model checks:
 
-* every token other than 0 is free or outstanding, never both, and is listed once in the free list;
-* every queued response or marker holds an outstanding token, and a returned token always has its
-  marker in the FIFO;
-* an Abort or Accept is issued only for an outstanding token, and responses leave in acceptance
-  order;
-* every entry leaves within ``4(k+1)`` crossings of its acceptance, ``k`` being the entries ahead
+* Every token other than 0 is free or outstanding, never both, and is listed once in the free
+  list.
+* Every queued response or marker holds an outstanding token, and a returned token has its marker
+  in the FIFO.
+* An Abort or Accept is issued only for an outstanding token, and responses leave in acceptance
+  order.
+* Every entry leaves within ``4(k+1)`` crossings of its acceptance, ``k`` being the entries ahead
   of it.
 
 Sizes and results
@@ -37,7 +38,8 @@ three tokens, two returns    2                 2        2             24,328   n
 four tokens, one return      3                 1        1             58,244   no error
 ===========================  ================  =======  ============  =======  ========
 
-The state counts and results are those printed by ``make model``.
+The state counts and results are those printed by ``make model`` on commit d1f7392. The model
+and the configurations that ``make model`` runs have not changed since they were added.
 
 The first configuration exercises two returns of one crossing and returns under another crossing
 ID. Two real tokens are too few for three Initiates in a row, so the second configuration, with
@@ -48,7 +50,9 @@ What it leaves out
 ------------------
 
 * The cycle-level schedule of the token state RAM is not modelled. The crossing-level step order
-  it implements is, and the unit testbench of ``tt_token`` checks the schedule.
+  it implements is. The ``tt_token`` unit tests place issues, returns, responses and releases
+  of one token in one crossing and compare the outcome at the unit's ports with the unit's
+  reference model, but they do not observe the RAM accesses themselves.
 * The age scan and the stale FIFO are left out. A reclaim is an ordinary return of the free
   environment.
 * Minimum gap and the leaky buckets are left out, as said above, and so are the history credit
@@ -66,9 +70,10 @@ Decisions the model settled
 Counterexamples on weakened copies
 ----------------------------------
 
-To show that the checks can fail, three deliberately weakened copies of the model were run (they
-are deliberate test bugs, applied to copies and never to ``model/tt_tokens.m``). Each gave a
-counterexample that a top-level test now covers.
+To show that the checks can fail, three deliberately weakened copies of the model were run once
+(they are deliberate test bugs, applied to copies and never to ``model/tt_tokens.m``). Each gave a
+counterexample that a top-level test now covers. The copies are not kept in the repository and
+``make model`` does not run them, so these results cannot be repeated from it.
 
 ===============================================  ====================================  =====================
 Weakening                                        Counterexample                        Test
