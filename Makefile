@@ -21,7 +21,7 @@ CI_JOBS ?=
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test coverage formal mutants ci | test-long model synth pnr gate (outside CI)"
+	@echo "targets: lint elab test coverage formal mutants model-selftest ci | test-long model synth pnr gate (outside CI)"
 
 ci:
 	$(PYTHON) $(TT_ROOT)/scripts/ci.py $(if $(CI_JOBS),--jobs $(CI_JOBS))

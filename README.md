@@ -54,8 +54,8 @@ strobe every ninth cycle.
   Live counts change only at crossing boundaries, and the sticky bits of the events of one
   crossing are set together at the start of the second crossing after it.
 
-The ports, timing, formats, register map and every rule that verification needs are in
-[doc/interface.rst](doc/interface.rst). The software register header is
+The ports, timing, formats, register map and every rule that verification needs are in the
+["Tattler-TCU interface specification"](doc/interface.rst). The software register header is
 [sw/include/tt_regs.h](sw/include/tt_regs.h).
 
 ## Repository
@@ -88,7 +88,8 @@ or multiply driven net), `make model-selftest`, `make test` (unit and top-level 
 default size and at the ends of the parameter ranges, every one from a random initial state),
 `make coverage`, `make formal` and `make mutants` (one make per mutant), side by side within
 the machine's cores (or `CI_JOBS`), and prints `N passed, N failed`. Verilator 5.052, slang,
-Yosys 0.69 with SymbiYosys, Python 3 and gcc are needed. ccache, where installed, shares the
+Yosys 0.69 with SymbiYosys and the Bitwuzla and Yices solvers, Python 3, gcc and g++ are
+needed. ccache, where installed, shares the
 compiled C++ between the mutant builds.
 
 These targets run outside CI:
@@ -110,15 +111,15 @@ Each figure names the make target that measured it. The targets are the requirem
 | Target | Result | Measured by |
 | --- | --- | --- |
 | Command exactly 3 crossings (27 cycles) after aligned input | 835,887 of 835,887 slots in `make test` and 1,002,354 of 1,002,354 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle | `make test`, `make test-long` |
-| Every valid response issued in order within 4(k+1) crossings | 247 (default) and 246 (small) responses within their bound with up to 250 entries ahead, smallest margin 0 crossings at k = 0; 122,494 in the long run | `make test` (`resp_bound`), `make test-long` |
+| Every valid response issued in order within 4(k+1) crossings | 31,960 responses in `make test`, the largest k 250 issued after 272 crossings (bound 1,004), smallest margin 0 crossings (k = 0), none after slot a+4+3k. 122,494 responses in the long run, smallest margin 0 crossings | `make test`, `make test-long` |
 | Free plus outstanding tokens equal 4,096 after 10^6 random crossings with faults | 1,002,358 crossings, 429,771 Initiates, 12,822 stale tokens reclaimed, free plus allocated equal to 4,096 and FREE_COUNT equal to the model at all 21 checks | `make test-long` |
 | Every injected 1- to 3-bit frame error detected, none fires a class | 14,234 corrupted frames injected per build, 14,234 counted, no Initiate in a corrupted crossing | `make test` (`crc`) |
 | Tests | 85 top-level tests (default, small, narrow and wide builds) and 58 unit tests pass, each from a random initial state | `make test` |
 | Registers and `irq_o` against the model | 151,224 of 166,250 APB reads compared with the model (89,747 of them live registers), the others being error reads and the reads of `regmap`, which are checked for `pslverr_o` against the testbench's own decode of the register map; `irq_o` compared in 7,527,776 cycles | `make test` |
 | Code coverage, target 90% of lines and branches | 100.0% of lines, 99.7% of branches | `make coverage` |
 | Test-plan cover points | 30 of 30 hit | `make coverage` |
-| Formal proofs | token conservation and ownership (8 and 16 tokens), response ordering, unbounded by k-induction; covers reached | `make formal` |
-| Mutants | 30 in the table (M04 and M23 left it with their lines, M31 and M32 were drawn for them); 28 killed, 1 proved equivalent with eqy (M19), 1 waived (M22) | `make mutants` |
+| Formal proofs | Token conservation and ownership (8 and 16 tokens) and response ordering proved unbounded by k-induction, and every cover reached | `make formal` |
+| Mutants | 30 in the table (M04 and M23 left it with their lines, and M31 and M32 were drawn for them). 28 killed and 1 waived (M22). M19 is counted as equivalent from its resolution, proved with eqy by `scripts/mutants.py prove M19`, which `make mutants` does not rerun | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,915 cells, 43 RAM macros, worst setup slack +1,019.4 ps (commit 0824b44) | `make synth` |
 | Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_prescale`, `tt_lumi` and `tt_regs` (present flow and RTL): pass, 38,047, 24,361 and 15,800 cells, 0 DRC violations, setup +535.3, +920.4 and +768.3 ps at WC, hold +17.9, +15.2 and +18.8 ps at BC; `tt_cmd` and `tt_history` (earlier flow): routed, 0 DRC violations, setup +848.2 and +729.3 ps at WC, hold -10.3 and -18.1 ps at BC, so `make pnr` fails for both; `tt_class` stopped in global route (104 overflows); `tt_link_rx` and `tt_token` not laid out (see known issues) | `make pnr` |
@@ -126,9 +127,9 @@ Each figure names the make target that measured it. The targets are the requirem
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
 are tested at their ends by the small, narrow and wide builds of `make test`. The synthesis and
-layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verification plan in
-[doc/verification.rst](doc/verification.rst) and the coverage in
-[doc/coverage.rst](doc/coverage.rst).
+layout results per unit are in ["Synthesis and timing"](doc/synthesis.rst), the verification
+plan in ["Verification"](doc/verification.rst) and the coverage in
+["Code coverage"](doc/coverage.rst).
 
 ## Known issues
 
@@ -164,10 +165,9 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
 - A `LUMI_SWAP_AT` write issued while the luminosity scrub runs holds `pready_o` low, and with it
   the APB bus, until the scrub ends: about 8,200 cycles (23 µs) in `lumi_scrub_read`. The
   specification allows it, but software sees the stall.
-- The other weaknesses of the tests are listed in "Verification", section "Known
-  weaknesses". Among
-  them: no 48-bit counter passes 2^32, so the high words are read as zero only, and no `STATUS`
-  read falls in the cycle where the running and pending bits change.
+- The other weaknesses of the tests are listed in "Verification", section "Known weaknesses".
+  Among them, no 48-bit counter passes 2^32, so the high words are read as zero only, and no
+  `STATUS` read falls in the cycle where the running and pending bits change.
 - The token proofs run at pools of 8 and 16 tokens, below the build range, through
   `TT_N_TOKENS`, because the ownership invariant grows with the square of the pool. Their
   concurrent SVA versions (`formal/*_sva.sv`) run in every top-level test and in the `tt_token`
@@ -179,5 +179,7 @@ layout results per unit are in [doc/synthesis.rst](doc/synthesis.rst), the verif
   source pipelines and guarded by the assertion `fault_in_known_phase`.
 - Verilator gives every word of one RAM array the same random initial value, so a word read before
   it is written is not tested with a value of its own.
-- The block is larger than planned: 266,915 cells at the default size, most of them in flop
-  counters with snapshot copies and in the per-bit rate monitors (`make synth`).
+- The block is larger than the design review expected (fault R9): 132,813 cells at the reduced
+  size against an estimate of 60,000 to 70,000 (`make synth TT_SIZE=reduced`), and 266,915 at
+  the default size (`make synth`). Most of them are in flop counters with snapshot copies and in
+  the per-bit rate monitors.
