@@ -73,10 +73,9 @@ Without this, a port path would see the launch at the ideal edge and the capture
 tree, and the 50 ps minimum delay would turn into a hold requirement of about 200 ps on every
 input.
 
-The unit trees of the first layout runs (``tt_cmd`` and ``tt_regs``) have insertion delays of
-83 to 121 ps at the fast corner and 150 to 210 ps at the slow one. At the fast corner a port path
-is therefore credited 29 to 67 ps more than a far-side register on a tree of that size would
-give. The layout results below list the runs with an early latency of 80 ps for the hold checks,
+The trees of ``tt_cmd`` and ``tt_regs`` reach most of their registers before 150 ps at the
+fast corner (section "Clock tree and hold repair" gives the latencies), so a port path is
+credited more hold slack there than a far-side register on a tree of that size would give. The layout results below list the runs with an early latency of 80 ps for the hold checks,
 which did not get through the hold repair, so the completed runs use the single latency.
 
 ``rst_ni`` has the same budgets as the data inputs, so its recovery and removal checks are timed
@@ -86,7 +85,9 @@ synth`` alone, because the reset net has no buffer tree before placement.
 Cells and macros
 ----------------
 
-Standard cells and RAM macros per unit at the default size (``make synth``, commit 0824b44):
+Standard cells and RAM macros per unit at the default size (``make synth``, commit 0824b44).
+Its RTL differs from the present one in one line of ``tt_regs`` and in the phase-copy output
+that ``tt_prescale`` and ``tt_lumi`` now connect for an assertion.
 
 =================  ==============  ===========================================
 Unit               Standard cells  RAM macros
@@ -245,8 +246,9 @@ a missing or stale ``6_tt_sta.txt``.
 
 Before the first layout run, ``syn/pnr_sta.tcl`` was run once on the synthesized block netlist in
 place of ``6_final.odb`` and without parasitics, to check its commands. It counted 168,159
-standard cells and 12 macros, as ``make synth TT_SIZE=reduced`` does. Every failure condition of
-``syn/report_pnr.py`` above was exercised on a hand-made report folder.
+standard cells and 12 macros, as ``make synth TT_SIZE=reduced`` did for that netlist. The present
+reduced block has 132,813 cells and 22 macros. Every failure condition of ``syn/report_pnr.py``
+above was exercised once on a hand-made report folder, which is not kept in the repository.
 
 Clock tree and hold repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -433,7 +435,7 @@ In ``tt_prescale`` the ports count from a register at 171.3 ps at BC. The repair
 clock-tree synthesis padded 5,146 hold endpoints to the 25 ps margin with 11,951 buffers, and the
 repair after global route added 9 more. Detailed route with the extracted parasitics then took
 the worst hold slack at BC from 25.0 to 17.9 ps. Hold at WC is 59.7 ps and setup at BC
-1,265.5 ps. The hold buffers take the unit from 25,891 cells before layout to 38,047, close to
+1,265.5 ps. The hold buffers take the unit from 25,891 cells after the synthesis step of its layout run to 38,047, close to
 the limit of 40,000.
 
 The first three runs in the table (``tt_cmd``, the earlier ``tt_regs`` run and ``tt_history``)
@@ -571,13 +573,14 @@ translation into 290 MB of C++ and 35 minutes of compilation at ``-O0``.
 
 To show that ``gate-reset`` can fail, a copy of its testbench that never asserts ``rst_ni`` was
 run on the netlist of commit d1f7392. All nine outputs were X in every one of the 600 cycles it
-checked, and it printed ``FAIL gate reset``.
+checked, and it printed ``FAIL gate reset``. The copy is not kept in the repository.
 
 Known limits
 ------------
 
-* The timing is before placement. It has no wire parasitics and an ideal clock, so every slack
-  above will shrink after placement and clock tree synthesis.
+* The timing of ``make synth`` is before placement. It has no wire parasitics and an ideal
+  clock, so its slacks shrink after placement and clock-tree synthesis, as the layout results
+  show.
 * The RAM macros are the ASAP7 fakeram timing models, with a clock-to-output delay of 218 ps and a
   hold time of 50 ps.
 * The block run has no sub-unit figures. They come from unit runs, where the kept sub-unit
