@@ -27,7 +27,8 @@ Parameter         Macro           Default  Range
 ``ALIGN_DEPTH``   TT_ALIGN_DEPTH  32       4 to 32
 ================  ==============  =======  ================================================
 
-Command-word and record fields keep their full widths at every size. Channel and class bits
+A value outside its range stops elaboration of ``tattler_tcu`` with ``$fatal`` (slang, Yosys and
+Verilator lint). Command-word and record fields keep their full widths at every size. Channel and class bits
 beyond the build's count read as zero.
 
 Ports

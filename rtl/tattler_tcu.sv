@@ -57,6 +57,20 @@ module tattler_tcu
   tt_marker_t                      marker;
   tt_cfg_t                         cfg;
 
+  // PARAMETER RANGES
+  if (N_CHANNELS < 4 || N_CHANNELS > 16) begin : g_check_channels
+    $fatal(1, "N_CHANNELS is %0d, outside 4 to 16", N_CHANNELS);
+  end
+  if (N_CLASSES < 16 || N_CLASSES > 64 || N_CLASSES % 8 != 0) begin : g_check_classes
+    $fatal(1, "N_CLASSES is %0d, not a multiple of 8 from 16 to 64", N_CLASSES);
+  end
+  if (N_TOKENS < 256 || N_TOKENS > 4096 || (N_TOKENS & (N_TOKENS - 1)) != 0) begin : g_check_tokens
+    $fatal(1, "N_TOKENS is %0d, not a power of two from 256 to 4096", N_TOKENS);
+  end
+  if (ALIGN_DEPTH < 4 || ALIGN_DEPTH > 32) begin : g_check_depth
+    $fatal(1, "ALIGN_DEPTH is %0d, outside 4 to 32", ALIGN_DEPTH);
+  end
+
   // REGISTER BUS
   tt_bus_req_t   [N_BUS_UNITS-1:0] bus_req;
   tt_bus_rsp_t   [N_BUS_UNITS-1:0] bus_rsp;
