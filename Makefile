@@ -21,7 +21,7 @@ CI_JOBS ?=
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test coverage formal mutants model-selftest ci | test-long model synth pnr gate (outside CI)"
+	@echo "targets: lint elab test coverage formal mutants model-selftest ci | test-long model model-faults synth pnr gate (outside CI)"
 
 ci:
 	$(PYTHON) $(TT_ROOT)/scripts/ci.py $(if $(CI_JOBS),--jobs $(CI_JOBS))
@@ -176,5 +176,10 @@ MODEL_TIMEOUT ?= 300
 model:
 	mkdir -p $(BUILD)/model-check
 	$(PYTHON) $(TT_ROOT)/scripts/model_check.py --build $(BUILD)/model-check --timeout $(MODEL_TIMEOUT)
+
+.PHONY: model-faults
+model-faults:
+	mkdir -p $(BUILD)/model-check
+	$(PYTHON) $(TT_ROOT)/scripts/model_check.py --build $(BUILD)/model-check --timeout $(MODEL_TIMEOUT) --faults
 
 -include $(TT_ROOT)/dv/Makefile.inc

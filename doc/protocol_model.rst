@@ -70,15 +70,41 @@ Decisions the model settled
 Counterexamples on weakened copies
 ----------------------------------
 
-To show that the checks can fail, three deliberately weakened copies of the model were run once
-(they are deliberate test bugs, applied to copies and never to ``model/tt_tokens.m``). Each gave a
-counterexample that a top-level test now covers. The copies are not kept in the repository and
-``make model`` does not run them, so these results cannot be repeated from it.
+To show that the checks can fail, ``make model-faults`` runs three weakened copies of the model.
+They are deliberate test bugs. Each is a text substitution on a copy of ``model/tt_tokens.m`` in
+the build folder, never on the model itself, and the copy is checked at one configuration of the
+table above. A copy counts as caught only when the verifier reports the expected invariant or
+assertion failure within ``MODEL_TIMEOUT`` (300 s). A copy that finds no error, reports another
+failure, cannot be built or runs out of time fails the target, and so does a substitution whose
+text is not found exactly once in the model.
 
-===============================================  ====================================  =====================
-Weakening                                        Counterexample                        Test
-===============================================  ====================================  =====================
-a valid return frees its token at once           queued response holds a free token    ``tokens`` (R1 case)
-no response rule in deadtime                     response bound missed                 ``resp_bound``
-a response issued one crossing after its check   response bound missed                 ``corner`` (S3 case)
-===============================================  ====================================  =====================
+==============================================  ==================================================  =========================
+Weakening                                       Change on the copy                                  Configuration
+==============================================  ==================================================  =========================
+a valid return frees its token at once          ``take_return`` calls ``push_free(t)`` and never    three tokens, two returns
+                                                appends a marker
+no response rule in deadtime                    the conjunct                                        four tokens, one return
+                                                ``!(responses_waiting() & recent[1] & recent[2])``
+                                                is removed from the decision of slot q+2
+a response issued one crossing after its check  the head response is issued only when               four tokens, one return
+                                                ``fifo[0].age > 2``
+==============================================  ==================================================  =========================
+
+A response has age 2 in the crossing of its check and every older entry has at least 3, so the
+guard of the third copy holds back only a response that reached an empty FIFO in that crossing.
+The verifier of a copy runs on one thread, which keeps the search order and the trace the same
+from run to run. The trace is written next to the copy in the build folder.
+
+The results below are those printed by ``make model-faults``. Depth is the number of crossings
+from reset in the counterexample, and states are those explored before the failure. The last
+column names the top-level test that places the same case in the design.
+
+==============================================  ==============================================  =====  ======  ============================================
+Weakening                                       Failed check                                    Depth  States  Top-level test
+==============================================  ==============================================  =====  ======  ============================================
+a valid return frees its token at once          invariant "every queued entry holds its token"  2      10      ``tokens``, response and return of one token
+                                                                                                               in one crossing
+no response rule in deadtime                    assertion "response bound missed"               5      1,585   ``resp_bound``
+a response issued one crossing after its check  assertion "response bound missed"               6      2,026   ``corner``, response accepted with an empty
+                                                                                                               FIFO
+==============================================  ==============================================  =====  ======  ============================================
