@@ -98,7 +98,7 @@ These targets run outside CI:
 | --- | --- | --- |
 | `make test-long` | the 10^6-crossing token test | commit 7c83cc5 |
 | `make model` | the Murphi model (Rumur) | commit d1f7392 (the model has no RTL in it) |
-| `make model-faults` | three copies of the Murphi model with deliberate test bugs, each of which must give a counterexample | 3 passed, 0 failed (the model and the script are those of this commit) |
+| `make model-faults` | three copies of the Murphi model with deliberate test bugs, each of which must give a counterexample | commit c1a45ee (3 of 3 caught) |
 | `make synth` | synthesis and timing of the whole block | commit 0824b44 (default size), 7c83cc5 (reduced size) |
 | `make pnr` | layout of each unit at the reduced size | see the results below |
 | `make gate` | the reduced netlist against the model in Verilator, and from X in Icarus | see the results below |
