@@ -61,7 +61,7 @@ Port                        Dir  Width               Description
 ``s_axis_ret_l1_*``         mix  tvalid, tready, 32  token returns from Level-1
 ``s_axis_ret_l2_*``         mix  tvalid, tready, 32  token returns from Level-2
 ``s_axis_ret_daq_*``        mix  tvalid, tready, 32  token returns from DAQ
-``cmd_valid_o``             out  1                   high for one cycle at phase 0 of every crossing
+``cmd_valid_o``             out  1                   high at phase 0 from crossing 4 on
 ``cmd_word_o``              out  64                  command word, valid with ``cmd_valid_o``
 ``irq_o``                   out  1                   level interrupt
 ==========================  ===  ==================  ==================================================
@@ -78,16 +78,19 @@ crossing's first cycle (phase 0) coincides with the expected strobe. From then o
 flywheels. A strobe in any other phase is counted as a timing fault and ignored, and a missing
 strobe changes nothing.
 
-We number port crossings from 0 with the free-running 32-bit crossing number ``q``. Crossing
-``q`` is the nine cycles from its phase-0 cycle to the cycle before the next phase 0. An input
-event is said to happen in crossing ``q`` when its cycle lies in crossing ``q``. A stream transfer
-happens in the cycle where tvalid and tready are both high. An APB access happens in the cycle
-where ``psel_i``, ``penable_i`` and ``pready_o`` are all high.
+We number port crossings from 0 after reset with the crossing number ``q``. In this document ``q``
+counts on without wrapping. ``XNUM`` shows its low 32 bits, and request registers are compared with
+those bits (see Configuration shadowing and requests). Crossing ``q`` is the nine cycles from its
+phase-0 cycle to the cycle before the next phase 0. An input event is said to happen in crossing
+``q`` when its cycle lies in crossing ``q``. A stream transfer happens in the cycle where tvalid and
+tready are both high. An APB access happens in the cycle where ``psel_i``, ``penable_i`` and
+``pready_o`` are all high.
 
-Crossings with ``q < 1024`` (``INIT_XINGS``) are the start-up interval. During it the units
-initialise their RAMs, every stream input holds tready low, no Initiate is decided, and no
-counter, rate monitor, luminosity bin or minimum-bias counter moves. A crossing with
-``q >= 1024`` is a running crossing. Processing of crossing ``m`` means the aligned crossing
+Crossings 0 to 1023 after a reset are the start-up interval (``INIT_XINGS`` is 1024). During it
+the units initialise their RAMs, every stream input holds tready low, no Initiate is decided, and
+no counter, rate monitor, luminosity bin or minimum-bias counter moves. Every later crossing is a
+running crossing. The start-up interval happens once after each reset, and the wrap of ``XNUM``
+from 2^32-1 to 0 does not start it again. Processing of crossing ``m`` means the aligned crossing
 ``m``, so the rule applies to its stages wherever they run.
 
 Pipeline and fixed latency
@@ -149,7 +152,7 @@ Bits     Field
 =======  =====================================================================================
 
 A frame whose CRC does not match is discarded and counted as a CRC error. Its crossing ID is not
-trusted, so it touches no slot and no offset.
+trusted, so it touches no slot and no offset. A frame presented before crossing 0 is ignored.
 
 Alignment slots
 ---------------
@@ -176,10 +179,10 @@ good frame whose offset differs from the tracked one counts a slip, and its offs
 tracked one. A frame counts at most one slip. A frame inside the window is written whatever its
 offset, so a link that moves by one crossing inside the window is counted once and re-absorbed.
 
-When ``A(m)`` is not ``A(m-1)+1`` (a crossing-ID load, or a change of the alignment latency), the
-read of crossing ``m`` finds every slot of every channel a placeholder: frames presented before
-crossing ``m`` are dropped without being counted, and every tracked offset is forgotten. The
-first good frame after that sets the offset without a slip.
+When ``A(m)`` is not ``A(m-1)+1``, whatever the cause (a crossing-ID load or a change of the
+alignment latency can make it so), the read of crossing ``m`` finds every slot of every channel a
+placeholder: frames presented before crossing ``m`` are dropped without being counted, and every
+tracked offset is forgotten. The first good frame after that sets the offset without a slip.
 
 A slot read as a placeholder is a missing frame. The channel is then invalid for the crossing,
 its payload is replaced by its ``NOFIRE`` word, and its bit in the channel-valid vector is
@@ -200,14 +203,17 @@ and before masking, over windows of 65,536 running crossings. Window ``k`` is al
 * ``n > HOT_THRESHOLD`` sets the bit's hot flag;
 * ``n = 65536`` sets its stuck-at-one flag, and ``n = 0`` its stuck-at-zero flag.
 
+A window end uses the ``HOT_THRESHOLD`` and ``LINK_CTRL`` active for the window's last crossing.
 The hot, stuck-at-one and stuck-at-zero flag vectors are replaced at every window end. Reads of
 the flags and of the automatic masks in the crossing of a window end and the one after may return
 the old or the new values. When ``AUTO_MASK_EN`` is set, a bit flagged hot gets its automatic mask
 bit, and when ``STUCK0_MASK_EN`` is set, so does a bit flagged stuck at zero. Automatic masks
-apply from the first crossing of the next window and stay until software clears them. A bit is
-newly flagged when its flag is set at a window end and was clear after the previous window end.
-Every newly flagged bit counts one hot or stuck event for its channel and raises the matching
-sticky status bit.
+apply from the first crossing of the next window and stay until software clears them. A clear
+completed in the crossing of a window end or later removes the bit, also when that window end
+sets it. A flag is newly set when it is set at a window end and was clear after the previous
+window end. Each newly set flag counts one event of its kind for its channel and raises the
+matching sticky status bit, so a bit that is newly hot and newly stuck at one counts in both
+``HOT_EVENTS`` and ``STUCK_EVENTS``.
 
 Class evaluation
 ----------------
@@ -228,6 +234,10 @@ The winner (the crossing's trigger word) is the lowest-numbered class that can f
 per-class input counters count clean matches of running crossings. The interaction flag of the
 crossing is set when any class of ``INTERACTION_MASK`` has a clean match. Mask bits beyond the
 build's word width are ignored.
+
+A class with an empty mask, as every class has after reset, reads no channel and so has a clean
+match in every crossing. Its input counter steps in every running crossing, and when it belongs
+to ``INTERACTION_MASK`` every crossing has the interaction flag.
 
 Busy filter
 -----------
@@ -251,20 +261,20 @@ luminosity groups of that crossing.
 Minimum bias
 ------------
 
-The minimum-bias counter steps once per running crossing. With factor ``f = MINBIAS_FACTOR``,
-the stepped count ``n+1`` raises a minimum-bias request and clears the counter when ``f != 0`` and
-``n+1 >= f``. Otherwise the counter keeps ``n+1`` (``f = 0`` requests nothing and holds the counter
-at zero). A factor lowered below the count fires at the next crossing, so a new factor applies
-from its swap crossing.
+The minimum-bias counter is updated once per running crossing. With factor ``f = MINBIAS_FACTOR``
+and count ``n``, a factor of 0 holds the counter at zero and requests nothing. With ``f != 0`` the
+counter steps to ``n+1``, and when ``n+1 >= f`` it raises a minimum-bias request and clears. A
+factor lowered below the count fires at the next crossing, so a new factor applies from its swap
+crossing.
 
 Prescale
 --------
 
-Each class has a 24-bit factor and counter. On every running crossing that class ``k`` wins, its
-raw counter steps, and its counter steps to ``n+1``. When the factor ``f`` is not zero and
-``n+1 >= f`` the class passes and its counter clears, else the counter keeps ``n+1`` (with factor
-0 the counter keeps stepping and wraps at 24 bits). Factor ``n`` therefore passes every ``n``-th
-win, and factor 0 passes nothing. The counter clears on a pass even when the Initiate is then
+Each class has a 24-bit factor and counter. On every running crossing that class ``k`` wins, its raw
+counter steps, and its counter steps to ``n+1`` modulo 2^24, whatever the factor. When the factor
+``f`` is not zero and ``n+1 >= f`` the class passes and its counter clears, else the counter keeps
+``n+1``. Factor ``n`` therefore passes every ``n``-th win, and factor 0 passes nothing while its
+counter keeps stepping and wraps. The counter clears on a pass even when the Initiate is then
 vetoed. The accepted counter steps when the Initiate is issued for the class. Minimum bias has its
 own raw counter (crossings with a request) and accepted counter (Initiates issued with the
 minimum-bias entry).
@@ -278,8 +288,9 @@ In C1 of aligned crossing ``m`` (port crossing ``q = m+2``) the slot ``m+4`` is 
   and its issued mask (entry mask AND NOT busy) is not zero.
 * Else the minimum-bias candidate exists when minimum bias was requested, entry 64 is Initiate,
   and its issued mask is not zero.
-* A crossing in which the class or the minimum-bias entry is Initiate but its issued mask is zero,
-  and no Initiate candidate exists, counts one busy suppression.
+* A crossing without a candidate counts one busy suppression when the winner passed its prescale
+  with an Initiate entry, or minimum bias was requested with entry 64 Initiate. The issued mask
+  of that entry was then zero.
 
 An Initiate is decided for the candidate when a token is available, the history queue has credit,
 and deadtime allows. When it is vetoed, every rule that blocks counts in its own veto counter, and
@@ -290,7 +301,7 @@ minimum-bias request, also when the class is issued.
 Rule               Blocks an Initiate in slot ``n`` when
 =================  =====================================================================================
 token              no token is available (see Order of events)
-history            the history credit is used up (see Trigger-type records)
+history            the history credit is used up (see Order of events, step 6)
 minimum gap        fewer than ``MIN_GAP`` slots without Initiate lie since the last Initiate
 bucket ``i``       ``BUCKETi_PERIOD != 0`` and the bucket level is ``>= BUCKETi_SIZE``
 run of four        slots ``n-1``, ``n-2`` and ``n-3`` all carry Initiates
@@ -318,11 +329,13 @@ after reset.
 Returns
 -------
 
-A return is a 32-bit word, ``[23:12]`` token and ``[11:0]`` the crossing ID of its Initiate as
-seen in the command word. Bits 31:24 are ignored. The three return ports and the software reclaim
-register share one arbiter that accepts at most one return per cycle and at most two per
-crossing, round-robin among the requesting sources. Each source then has tready low for the rest
-of the crossing once two returns were accepted.
+A return is a 32-bit word, ``[23:12]`` token and ``[11:0]`` the crossing ID of its Initiate as seen
+in the command word. Bits 31:24 are ignored. The three return ports and the software reclaim
+register share one arbiter that accepts at most one return per cycle and at most two per crossing.
+The order among requesting sources is left to the implementation, but a source that requests is
+passed by at most three acceptances of other sources. Returns are processed in the order of
+acceptance. Each source then has tready low for the rest of the crossing once two returns were
+accepted.
 
 A return is classified when it is processed (see Order of events):
 
@@ -341,7 +354,9 @@ meets a freed token, and no check is needed at issue time. A duplicate that carr
 ID of the token's current issue cannot be told from a valid return and is accepted.
 
 Software reclaims a token by writing ``RECLAIM`` with the same format. The write completes in the
-cycle the arbiter accepts it, and it is then processed as a return of source 3.
+cycle the arbiter accepts it, and it is then processed as a return of source 3. A ``RECLAIM``
+write issued before crossing 1024 waits with ``pready_o`` low until the arbiter first accepts
+returns in crossing 1024.
 
 Age scan
 --------
@@ -351,6 +366,10 @@ age ``((q >> 8) - issue time) mod 65536``, a token that is outstanding, not retu
 with ``AGE_LIMIT != 0`` and age ``> AGE_LIMIT``, is marked stale and its token and crossing ID are
 pushed into the 16-entry stale FIFO, provided the FIFO is not full. When it is full nothing is
 marked, and the token is found again on a later pass. Every stale token counts once.
+
+A token marked stale in port crossing ``q`` can be read from ``STALE`` from crossing ``q+1`` on.
+The scan of crossing ``q`` finds the FIFO full when it holds 16 entries after every ``STALE``
+read completed up to the end of crossing ``q``.
 
 Responses
 ---------
@@ -472,20 +491,28 @@ Configuration shadowing and requests
 ------------------------------------
 
 Run configuration is written into shadow registers and tables and takes effect at a programmed
-crossing. Writing ``SWAP_AT = s`` in crossing ``c`` arms a configuration swap. It is raised at
-crossing ``max(s, c+1)`` and sets the late-request sticky bit when ``s < c+1``. Every crossing
-from the raised one on runs wholly under the new configuration in every unit, and the shadow
-values then become the active ones. Comparisons use the 32-bit crossing number. A second write of
-a request register before its request is raised replaces the crossing.
+crossing. Writing ``SWAP_AT = s`` in crossing ``c`` arms a configuration swap. Its distance is
+``d = (s - (c+1)) mod 2^32``, taken on the low 32 bits of ``c``. With ``d < 2^31`` the swap is
+raised at crossing ``c+1+d``. With ``d >= 2^31`` the request is late. It is then raised at
+crossing ``c+1``, steps ``LATE_REQUESTS`` and sets the late-request sticky bit. A request can
+therefore be set at most 2^31-1 crossings ahead. Every crossing from the raised one on runs
+wholly under the new configuration in every unit, and the shadow values then become the active
+ones. A second write of a request register before its request is raised replaces the crossing.
+A request register reads back the last value written, also after the raise and when the request
+was late.
 
-Two settings act on port events rather than on aligned crossings. ``BUSY_HOLD`` applies to the
-busy filter from the first cycle of port crossing ``s+1``. The low samples taken before that
-cycle count in ``r``, so a raised hold makes a line busy again when it went low less than the
-new hold ago. ``AGE_LIMIT`` applies to the age scans of port crossings ``s+3`` and later.
-``ALIGN_LATENCY`` applies to ``A(s)``.
+Three settings do not take effect with the aligned crossing ``s`` alone:
+
+* ``BUSY_HOLD`` applies to the busy filter from the first cycle of port crossing ``s+1``. The low
+  samples taken before that cycle count in ``r``, so a raised hold makes a line busy again when
+  it went low less than the new hold ago.
+* ``AGE_LIMIT`` applies to the age scans of port crossings ``s+3`` and later.
+* ``ALIGN_LATENCY`` applies to the aligned crossing ID ``A(s)`` and later ones.
 
 ``SNAP_AT``, ``LUMI_SWAP_AT``, ``PTR_RESET_AT`` and ``XID_LOAD_AT`` work the same way. The
-request registers, ``EVT_RESET_VALUE`` and ``XID_LOAD_VALUE`` are not shadowed.
+request registers, ``EVT_RESET_VALUE`` and ``XID_LOAD_VALUE`` are not shadowed. A pointer reset
+or crossing-ID load raised at ``s`` uses the value of the last write to ``EVT_RESET_VALUE`` or
+``XID_LOAD_VALUE`` completed in a crossing before ``s``.
 
 From the raise of a configuration swap until every unit has applied it and finished its bank copy
 (``STATUS.SWAP_BUSY``), writes to shadow registers, to the class and action tables, to prescale
@@ -499,9 +526,10 @@ Snapshots and counters
 ----------------------
 
 A snapshot at crossing ``s`` copies every counter at once into its snapshot copy, which is what
-software reads. Counters keep running. Event counters are 48 bits wide, and fault, veto and port
-counters 32 bits. Both wrap. Each counter counts events of one kind of crossing, and the snapshot
-holds the events of the crossings before a boundary:
+software reads. Counters keep running. ``RAW``, ``ACCEPTED``, ``MB_RAW``, ``MB_ACCEPTED`` and
+``INPUT_COUNT`` are 48 bits wide, and every other counter is 32 bits wide. All of them wrap. Each
+counter counts events of one kind of crossing, and the snapshot holds the events of the crossings
+before a boundary:
 
 =================================================================  ======================  ===========
 Counters                                                           Event crossing          Holds
@@ -526,8 +554,11 @@ INITIATES, ABORTS and ACCEPTS of a snapshot at ``s`` therefore cover the slots u
 slot ``s+3``. Reads of a snapshot counter wait while its snapshot is being copied. A read
 completed from port crossing ``s+4`` on returns the new snapshot.
 
-A 48-bit value is read as two words. Reading the low word latches the high word, and the next
-read of the high word of the same page returns the latched value, so the value never tears.
+A 48-bit value is read as two words, low word first. Each page has one high-word latch. A read
+of the low word of a 48-bit register loads the latch with that register's high word, and every
+read of a high word of the page returns the latch until the next low-word read of the page. The
+two words of one register read in this order never tear. Software must not interleave the reads
+of two 48-bit registers of one page, because the second low-word read replaces the latch.
 
 Live registers
 --------------
@@ -541,7 +572,7 @@ therefore returns the same value, and reads within one crossing agree with one a
 ===================  ============================================================================
 Register             Value of a read completed in port crossing ``q``
 ===================  ============================================================================
-XNUM                 ``q``
+XNUM                 ``q`` modulo 2^32
 XID                  ``L(q)`` and ``E(q)``
 FREE_COUNT           free tokens after step 7 of crossing ``q-1``
 ALLOCATED_COUNT      ``N_TOKENS`` less ``FREE_COUNT``
@@ -560,7 +591,7 @@ written in crossing 0.
 STATUS bit     Name              Reads one
 =============  ================  ==============================================================
 0              locked            from the cycle after the locking strobe until the next reset
-1              running           in port crossings ``q >= 1024``
+1              running           from port crossing 1024 until the next reset
 2, 4, 6, 8, 9  pending           from the cycle after the write to the request register up to
                                  the last cycle of the crossing before its raise
 3              swap busy         in crossings ``s`` to ``s+3`` of a swap raised at ``s``, then
@@ -640,7 +671,7 @@ unknown or duplicate return                        discarded, counter per port, 
 bad response command or token                      discarded, counter, sticky bit
 Initiate vetoed                                    Ignore or a response in the slot, counters
 strobe in a wrong phase                            ignored, timing counter, sticky bit
-request crossing already past                      raised at once, sticky bit
+request 2^31 or more crossings ahead (late)        raised in the next crossing, counter, sticky bit
 unmapped address, write to a read-only register,   ``pslverr_o`` with the access, nothing written
 write with ``pstrb_i`` not all ones, illegal
 action entry
@@ -687,7 +718,7 @@ Offset    Name                  Access  Reset       Content
                                                     pointer reset pending, [9] crossing-ID load pending,
                                                     [10] active luminosity table (see Live registers)
 0x010     IRQ_STATUS            W1C     0           sticky fault bits (table below)
-0x014     IRQ_ENABLE            RW      0           ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE
+0x014     IRQ_ENABLE            RW      0           [14:0], ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE
 0x018     XNUM                  RO      0           current port crossing number
 0x01C     XID                   RO      0           [11:0] local crossing ID, [31:16] event address
 0x040     SWAP_AT               RW      0           configuration swap request
@@ -698,7 +729,7 @@ Offset    Name                  Access  Reset       Content
 0x054     EVT_RESET_VALUE       RW      0           [15:0] event address after a pointer reset
 0x058     XID_LOAD_VALUE        RW      0           [11:0] local crossing ID after a load
 0x060     TIMING_FAULTS         RO      0           strobes in a wrong phase
-0x064     LATE_REQUESTS         RO      0           requests raised late
+0x064     LATE_REQUESTS         RO      0           late writes of request registers
 0x100     ALIGN_LATENCY         shadow  4           [11:0]
 0x104     HOT_THRESHOLD         shadow  0x10000     [16:0]
 0x108     LINK_CTRL             shadow  0           [0] AUTO_MASK_EN, [1] STUCK0_MASK_EN
@@ -749,7 +780,8 @@ Page 2, classes (``0x2000``)
 The class table is written through a staging row. Software fills the staging words, then writes
 the class number to ``ROW_WRITE``, which copies the staging row into the shadow bank. Writing a
 class number to ``ROW_READ`` copies that shadow row into the staging row. Both waits end when the
-copy is done.
+copy is done. ``ROW_WRITE`` of a class at or beyond ``N_CLASSES`` writes nothing, and ``ROW_READ``
+of one loads a zero row.
 
 =========  ================  ======  =====  ===============================================
 Offset     Name              Access  Reset  Content
@@ -795,10 +827,13 @@ Offset     Name                Access  Reset  Content
 Page 5, command (``0x5000``)
 ''''''''''''''''''''''''''''
 
-The action table has entries 0 to 63 for the classes and 64 for minimum bias. Software writes the
-mask word first and then the command word, which commits the entry to the shadow bank. An entry
-whose trigger command is not Ignore or Initiate is refused with ``pslverr_o``. Reading the command
-word fetches the entry and latches its mask for the next read of the mask word.
+The action table has entries 0 to 63 for the classes and 64 for minimum bias. ``ACTION_MASK`` is
+one staging register seen at the mask address of every entry. A write to any mask address sets
+it, a read of ``ACTION_CMD[e]`` loads it with the mask of entry ``e``, and a read of any mask
+address returns it. A write of ``ACTION_CMD[e]`` commits the command word and the staging mask to
+entry ``e`` of the shadow bank. Software must therefore write the mask and then the command word
+of one entry, with no read of the action table between them. An entry whose trigger command is
+not Ignore or Initiate is refused with ``pslverr_o``.
 
 =========  ==================  ======  =====  ===============================================
 Offset     Name                Access  Reset  Content
@@ -842,7 +877,7 @@ Offset         Name                Access  Reset  Content
 0x8000+8b      LUMI_BIN[b]         RO      0      48-bit bin ``b`` of the frozen table
 =============  ==================  ======  =====  ===========================================
 
-Addresses in a page beyond the registers listed are unmapped and end with ``pslverr_o``, and so
-does an address that is not a multiple of four and a write to a register that is read-only or
-read-pops. Registers of channels, classes and bits beyond the build's sizes are mapped, read zero
-and ignore writes. All 65 action entries exist at every class count.
+Every address not listed is unmapped and ends with ``pslverr_o``, and so does an address that is
+not a multiple of four and a write to a register that is read-only or read-pops. Registers of
+channels, classes and bits beyond the build's sizes are mapped and read zero. A write to a
+writable one of them is ignored without error. All 65 action entries exist at every class count.

@@ -61,6 +61,7 @@ TESTS = [
     ("regmap", ["default", "small"], [1], 400),
     ("return_arbiter", ["default", "small"], [1], 300),
     ("realign", ["default", "small"], [1, 2, 3], 300),
+    ("far_request", ["default", "small"], [1], 300),
 ]
 
 LONG_TESTS = [

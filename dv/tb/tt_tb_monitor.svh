@@ -447,15 +447,18 @@
     end
   endfunction
 
-  // Requests and settings the testbench needs for its own crossing IDs.
+  // Requests and settings the testbench needs for its own crossing IDs. A request whose target
+  // lies 2^31 or more crossings past c+1, in 32-bit serial arithmetic, is late.
   function automatic void track_write(logic [15:0] addr, logic [31:0] data);
     longint raise;
     longint crossing;
+    int     ahead;
     crossing = (locked && q >= 0) ? q : 0;
-    raise = longint'(data) > crossing + 1 ? longint'(data) : crossing + 1;
+    ahead = int'(data - 32'(crossing + 1));
+    raise = crossing + 1 + (ahead < 0 ? 0 : longint'(ahead));
     if (verbose && addr >= 16'(REG_SWAP_AT) && addr < 16'h0200) begin
       $display("[%0t] crossing %0d phase %0d: write 0x%04h = %0d%s", $time, q, phase, addr, data,
-               longint'(data) < crossing + 1 && addr <= 16'(REG_XID_LOAD_AT) ? " (late)" : "");
+               ahead < 0 && addr <= 16'(REG_XID_LOAD_AT) ? " (late)" : "");
     end
     spec_write(addr, data);
     case (32'(addr))
