@@ -51,6 +51,19 @@ module tt_ram_sp #(
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
+`ifdef VERILATOR
+    // Under --x-initial unique, Verilator 5.052 starts every word of an array at one shared
+    // random value, so each word draws its own from the run's seed to give a read before the
+    // first write a value of its own.
+    initial begin
+      for (int word = 0; word < DEPTH; word++) begin
+        for (int chunk = 0; chunk < (WIDTH + 31) / 32; chunk++) begin
+          mem_q[word] = WIDTH'({mem_q[word], $urandom});
+        end
+      end
+    end
+`endif
+
     always_ff @(posedge clk_i) begin
       if (ce_i) begin
         if (we_i) begin

@@ -178,8 +178,11 @@ plan in ["Verification"](doc/verification.rst) and the coverage in
 - The cycle timing of the live registers and of `irq_o` is checked against the C model alone. The
   phase tables by which `tt_regs` assigns each fault to its crossing are derived by hand from the
   source pipelines and guarded by the assertion `fault_in_known_phase`.
-- Verilator gives every word of one RAM array the same random initial value, so a word read before
-  it is written is not tested with a value of its own.
+- Verilator 5.052 gives every word of an array one shared random start value. `tt_ram_sp` draws
+  its own value for each word in simulation, but the fakeram models used by `make gate` and the
+  unreset slot arrays of `tt_link_channel` still start with one value per array. A word left out
+  of an initialisation pass is caught only when its random value shows. A luminosity bin whose
+  epoch bit differs from its table's reads as zero, so about half the seeds miss such a bin.
 - The block is larger than the design review expected (fault R9): 132,813 cells at the reduced
   size against an estimate of 60,000 to 70,000 (`make synth TT_SIZE=reduced`), and 266,915 at
   the default size (`make synth`). Most of them are in flop counters with snapshot copies and in
