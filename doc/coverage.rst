@@ -70,14 +70,27 @@ Uncovered code
 
 No line was missed. The summary lists three branch arms that no test reached (line numbers of
 commit 7c83cc5). The two of ``tt_regs`` are the zero that the specification gives ``XNUM`` and
-``XID`` before crossing 0, which no test reads.
+``XID`` before crossing 0, which no test of that run read. ``xnum_start``, added since, reads
+both in every cycle from the release of a reset to crossing 0, so the next run of ``make
+coverage`` is expected to count them.
 
 =================  ====================  ====================================================
 File               Branch lines          Arm
 =================  ====================  ====================================================
-``tt_regs``        698, 700              ``XNUM`` and ``XID`` read before crossing 0
-``tt_token``       393                   scan phase of the state RAM with no row to scan
+``tt_regs``        698, 700              ``XNUM`` and ``XID`` read before crossing 0, driven
+                                         by ``xnum_start`` since this run
+``tt_token``       393                   scan phase of the state RAM with no row to scan, not
+                                         decided from the specification (below)
 =================  ====================  ====================================================
+
+The interface specification gives the age scan no token to scan in three cases: the cycles
+before crossing 0, the start-up crossings, and a running crossing whose number is a multiple of
+``N_TOKENS``, where token 0 is skipped (section "Age scan"). Every run of ``make
+test`` passes through all three at both sizes. On the small build the first running crossing,
+1024, is such a multiple, and on the default build ``rates`` and ``veto`` run past crossing
+4096. Since the arm stayed unreached, its condition is not one of these three.
+Whether the ports can reach it at some build size cannot be decided from the specification and
+needs a reading of the RTL of ``tt_token``.
 
 Cover points
 ------------

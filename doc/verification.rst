@@ -16,37 +16,42 @@ testbench sees each cycle exactly as the block does. It numbers crossings itself
 it drives, and it keeps the local ID, event address and alignment latency of every crossing from
 the requests it writes.
 
-===========================  ====================================================================
-File                         Content
-===========================  ====================================================================
-``tt_tb_pkg.sv``             DPI-C imports, register addresses, frame CRC, random number generator
-``tt_tb.sv``                 clock, reset, DUT, timebase and crossing IDs, verdict and figures
-``tt_tb_drivers.svh``        strobe, links, busy, luminosity, streams and APB drivers
-``tt_tb_monitor.svh``        sampling, model calls and the scoreboards
-``tt_tb_spec.svh``           checks written from the specification: busy filter, minimum bias,
-                             STATUS, ``irq_o``, shadow-register bookkeeping
-``tt_tb_config.svh``         APB tasks, table and request helpers, traffic generator, drain
-``tt_tb_tests.svh``          sequences of ``smoke`` to ``rates`` and the dispatch, one process
-                             per test
-``tt_tb_tests_faults.svh``   sticky bits and interrupt, busy glitches, minimum-bias rate
-``tt_tb_tests_config.svh``   shadow registers, swap pairs, snapshot reads
-``tt_tb_tests_veto.svh``     veto bits masked automatically, by software and stuck at zero
-``tt_tb_tests_meet.svh``     requests that meet, limits, register read-back, age window
-``tt_tb_tests_model.svh``    busy lines from reset, live registers at random cycles
-``tt_tb_tests_release.svh``  alignment window, class priority, wide factors, reads during the
-                             luminosity scrub, register map, return arbiter
-``tt_tb_tests_realign.svh``  links that keep counting through a reset of the block
-``tt_tb_errors.cpp``         simulator error count, so an assertion failure ends with a verdict
-``tt_tb.vlt``                width waivers for testbench arithmetic
-===========================  ====================================================================
+============================  ====================================================================
+File                          Content
+============================  ====================================================================
+``tt_tb_pkg.sv``              DPI-C imports, register addresses, frame CRC, random number generator
+``tt_tb.sv``                  clock, reset, DUT, timebase and crossing IDs, verdict and figures
+``tt_tb_drivers.svh``         strobe, links, busy, luminosity, streams and APB drivers
+``tt_tb_monitor.svh``         sampling, model calls and the scoreboards
+``tt_tb_spec.svh``            checks written from the specification: busy filter, minimum bias,
+                              STATUS, ``irq_o``, shadow-register bookkeeping
+``tt_tb_config.svh``          APB tasks, table and request helpers, traffic generator, drain
+``tt_tb_tests.svh``           sequences of ``smoke`` to ``rates`` and the dispatch, one process
+                              per test
+``tt_tb_tests_faults.svh``    sticky bits and interrupt, busy glitches, minimum-bias rate
+``tt_tb_tests_config.svh``    shadow registers, swap pairs, snapshot reads
+``tt_tb_tests_veto.svh``      veto bits masked automatically, by software and stuck at zero
+``tt_tb_tests_meet.svh``      requests that meet, limits, register read-back, age window
+``tt_tb_tests_model.svh``     busy lines from reset, live registers at random cycles
+``tt_tb_tests_release.svh``   alignment window, class priority, wide factors, reads during the
+                              luminosity scrub, register map, return arbiter
+``tt_tb_tests_realign.svh``   links that keep counting through a reset of the block
+``tt_tb_tests_closure.svh``   live registers from reset to crossing 0 and around their edges, a
+                              luminosity bin past 2^32
+``tt_tb_tests_requests.svh``  requests set 2^31 - 1 crossings ahead and late requests 2^31 and more
+                              ahead
+``tt_tb_errors.cpp``          simulator error count, so an assertion failure ends with a verdict
+``tt_tb.vlt``                 width waivers for testbench arithmetic
+============================  ====================================================================
 
 Every test starts from a random initial state. The simulators are built with ``--x-assign unique
 --x-initial unique`` and each run gets ``+verilator+rand+reset+2`` with a seed of its own, taken
 from the test name and recorded as the first line of its log, so a failure repeats. The reset
 falls 1 ps after time zero, so every flop leaves its random value through the asynchronous reset
 before the first clock edge, as it does in silicon. Verilator gives every word of one array the
-same random value, so a RAM word read before it was written shows that value and not one of its
-own.
+same random value, so the flop array of ``tt_ram_sp`` fills each word with ``$urandom`` in an
+``initial`` block under ``ifdef VERILATOR``. The values follow ``+verilator+seed``, and a RAM word
+read before it was written shows a value of its own.
 
 The random stimulus comes from a private xorshift generator seeded by ``+SEED``, so a test and
 seed give the same run on every machine.
@@ -55,7 +60,7 @@ Verilator inlines every task and function at each call site and unrolls loops of
 iterations with constant bounds. Tests that repeat a sequence therefore loop over a queue (which is
 not unrolled) and keep one call site per heavy task, and a failure only sets a flag that one
 always block turns into the verdict and the figures. Without this the generated C++ of the
-default build grew from about 21 MB to about 250 MB.
+default build of ``make test`` grew from about 21 MB to about 250 MB.
 
 Reference model
 ---------------
@@ -118,7 +123,9 @@ From the specification, by the testbench alone:
   latest snapshot, read from ``s+4`` on;
 * ``STATUS``: locked, running, the five pending bits against the requests the testbench wrote
   (one crossing of margin on each side of a raise), the busy bits low before the first raise, and
-  the active luminosity table against the number of luminosity swaps;
+  the active luminosity table against the number of luminosity swaps. In ``xnum_start`` and
+  ``status_edges`` these bits are checked to the cycle, and ``XNUM`` and ``XID`` must read zero
+  before crossing 0;
 * ``irq_o`` low whenever ``IRQ_ENABLE`` is zero, and high within two cycles of an ``IRQ_STATUS``
   read that shows an enabled bit;
 * stream tready low before crossing 1024, at most one return per cycle and two per crossing, one
@@ -134,10 +141,15 @@ limit and any RTL assertion end the run with ``FAIL``.
 Running
 -------
 
-``make test`` builds the four variants and runs the list in ``dv/run_tests.py``. ``make test-long``
-runs the 10^6-crossing token test. A single test runs as::
+``make test`` runs the unit tests of ``tt_token`` and ``tt_link_rx`` in their two configurations,
+then builds the four variants of the top-level testbench and runs the list in
+``dv/run_tests.py``. ``make test-long`` runs the 10^6-crossing token test. A single test runs
+as::
 
-    build/tb/default/Vtt_tb +TEST=random +SEED=3
+    build/default/Vtt_tb +TEST=random +SEED=3
+
+The first line of each log in ``build/<variant>/logs`` holds the full command of the run, with
+the seed of its random initial state.
 
 with ``+MAX_ERRORS=n`` to continue past the first mismatch, ``+VERBOSE`` to print request writes
 and ``+TRACE_FROM=a +TRACE_TO=b`` to print every port of crossings ``a`` to ``b`` cycle by cycle.
@@ -245,8 +257,9 @@ Test                 Stimulus and what it measures
                      boundary) and every class against the last one where they read different
                      channels, then classes 0 and 8 disabled, a winner with factor 0 and both
                      brought back at the next swap, and the last class matching every bit of the
-                     aligned word, also with its top or bottom bit flipped. The trigger word of each record must be the lowest class that can
-                     fire, and a crossing in which no class may fire must carry Ignore
+                     aligned word, also with its top or bottom bit flipped. The trigger word of each
+                     record must be the lowest class that can fire, and a crossing in which no class
+                     may fire must carry Ignore
 ``prescale_limits``  class 0 winning every crossing with factor 2 and ``MIN_GAP`` 2, so that every
                      second pass is vetoed and still clears the counter and one slot in four
                      Initiates, then factors 0x800002 (top bit of the field) and 0x1000002 (a bit
@@ -285,6 +298,35 @@ Test                 Stimulus and what it measures
                      one slip after a move (with one missing frame for the move that skips an ID).
                      The slip and missing-frame sticky bits must stay clear once the realigned links
                      have settled, and classes must fire again after each load and each move
+``xnum_start``       resets of 2 to 12 cycles, each followed from the first cycle after the release by
+                     back-to-back reads of ``XNUM``, ``XID`` and ``STATUS``, repeated until each has
+                     been read before the locking strobe, in that strobe's cycle, in each of the nine
+                     cycles up to crossing 0 and in crossing 0. In every fourth round
+                     ``XID_LOAD_VALUE``, ``EVT_RESET_VALUE``, ``XID_LOAD_AT`` and ``PTR_RESET_AT`` are
+                     written before crossing 0. Besides the model, the testbench counts cycles from
+                     the locking strobe and requires ``XNUM`` and ``XID`` to read zero before crossing
+                     0, the locked bit from the cycle after the strobe, and the pending bits from the
+                     cycle after the write
+``status_edges``     ``STATUS`` read back to back across phase 0 of crossing 1024, where the running
+                     bit and the pending bits of five requests for that crossing change (after up to
+                     seven resets), then across the raise of five requests written together for a
+                     later crossing, five times or more with the last write rotated, and right
+                     behind each request write. Every ``STATUS`` read of the test is compared with
+                     the model and, with no margin, with the testbench's own running, pending and
+                     active-table bits. The test needs a read in phase 8 before and in phase 2 after
+                     both edges, and it prints the phases in which reads set up in each phase complete
+``lumi_wide``        luminosity of 0xFFFF (its low byte varied in every eighth crossing) on
+                     polarization 5 and every 97th crossing on polarization 6, for the 70,000
+                     crossings between two luminosity swaps. All 16 bins of group 0 are compared with
+                     the model and with the testbench's own sums, bin 5 must pass 2^32, and a read of
+                     the high word of bin 6 after the low word of bin 5 must return the high word
+                     latched from bin 5
+``far_request``      each of the five request registers written 2^31 - 1 crossings ahead (it must
+                     stay pending and not late), then replaced by a target five crossings ahead,
+                     which must be raised there, then six writes 2^31 and more ahead, each of which
+                     must be raised in the next crossing as late, with ``IRQ_STATUS`` bit 1 and
+                     ``LATE_REQUESTS`` stepping. The testbench's request tracker failed this test
+                     before it compared crossings in 32-bit serial arithmetic
 ===================  ===============================================================================
 
 The ``tt_token`` unit test ``age_wrap`` drives the crossing number across the wrap of the 16-bit
@@ -373,7 +415,7 @@ poller off, and the run in the table is with that change.
 Seed sweep
 ''''''''''
 
-Before the release, every top-level test was run on commit d1f7392 with seeds that ``make test``
+Every top-level test was run once on commit d1f7392 with seeds that ``make test``
 does not use: ``random`` with seeds 100 to 850 on all four builds, ``token_random``,
 ``busy_reset`` and ``live_reads`` with seeds 100 to 700 on the default and small builds, and every
 other test with 65 or 66 seeds, 9,196 runs in all. None hit the watchdog or an assertion. The 42
@@ -387,7 +429,10 @@ Deliberately broken checks
 
 To show that the new checks can fail, we applied the deliberate test bugs below
 to a copy of the testbench (never to the testbench in the repository), built the small variant
-and ran each affected test with ``+MAX_ERRORS=100000``. Every one was reported.
+and ran each affected test with ``+MAX_ERRORS=100000``. Every one was reported. The copies are
+not kept in the repository, so these runs cannot be repeated from it. The rows marked
+"model" were applied to a copy of the C model instead. The last eight rows were applied together
+to one copy, and the test named in each row reported its bug with the message of its own check.
 
 =====================================================  ===============================================
 Deliberate test bug                                    Check that reported it
@@ -404,16 +449,23 @@ records of crossing ``s`` counted in its snapshot      ``ACCEPTED[k]`` against t
 old ``AGE_LIMIT`` case expecting a stale token         ``STALE`` in the ``AGE_LIMIT`` case
 hot bits of channel 3 expected as ``2'b10``            ``HOT[1]`` after the ``NOFIRE`` swap
 response bound ``a+3+3k``                              response bound
+model: ``XNUM`` before crossing 0 expected as 1        ``xnum_start``, model comparison
+``XID`` before crossing 0 expected as 1                ``xnum_start``, zero before crossing 0
+locked bit expected one cycle late                     ``xnum_start``, exact ``STATUS`` bits
+model: pending bits cleared one cycle early            ``status_edges`` and ``xnum_start``, model comparison
+running bit expected from crossing 1025                ``status_edges``, exact ``STATUS`` bits
+model: luminosity sums kept to 32 bits                 ``lumi_wide``, model comparison
+luminosity sums taken one crossing early               ``lumi_wide``, bins against the driven sums
+latched high word expected from the bin read           ``lumi_wide``, latched high word
 =====================================================  ===============================================
 
 Requirements trace
 ------------------
 
-The table maps the requirements of the document "Requirements" to the section of the interface
-specification that defines each one and to the tests and runs that drive it. The rows follow its
-features and units, targets, invariants and corner cases. The faults that it requires to be
-counted and reported are traced case by case, as the section "Errors" of the interface
-specification lists them. Every top-level test compares every slot, record, register read and
+The table maps every feature, target, invariant, corner case and error case that the block must
+meet to the section of the interface specification that defines it and to the tests and runs
+that drive it. The faults that must be counted and reported are traced case by case, as the
+section "Errors" of the interface specification lists them. Every top-level test compares every slot, record, register read and
 ``irq_o`` with the model, so a requirement counts as exercised where a test drives its case. A
 row says so where a case is driven only in part.
 
@@ -468,7 +520,8 @@ row says so where a case is driven only in part.
      - luminosity bins by busy group and polarization, 48-bit sums with forwarding, two tables
        read out during the run
      - Luminosity
-     - ``lumi``, ``meet``, ``shadow``, ``lumi_scrub_read`` (reads while the scrub runs)
+     - ``lumi``, ``meet``, ``shadow``, ``lumi_scrub_read`` (reads while the scrub runs),
+       ``lumi_wide`` (one bin past 2^32, hit in every crossing)
    * -
      - frames of payload, crossing ID and CRC-16, with CRC errors, slips, missing frames and stuck
        bits detected and the no-fire word substituted
@@ -517,11 +570,13 @@ row says so where a case is driven only in part.
    * -
      - run configuration shadowed and applied at a programmed crossing
      - Configuration shadowing and requests
-     - ``shadow``, ``rates``, ``swaps``, ``meet``
+     - ``shadow``, ``rates``, ``swaps``, ``meet``, ``status_edges`` (pending bits on both sides
+       of the raise)
    * -
      - 16-bit event address with a programmable reset value and a pointer reset
      - Crossing ID, event address and crossing markers
-     - ``reset``, ``irq``, ``live_reads``, event address of every record
+     - ``reset``, ``irq``, ``live_reads``, ``xnum_start`` (values and requests written before
+       crossing 0), event address of every record
    * -
      - records out, responses and returns in, on AXI4-Stream
      - Ports, Trigger-type records, Responses, Returns
@@ -535,7 +590,8 @@ row says so where a case is driven only in part.
      - reset of the block alone and in mid-traffic, and an access in the first cycle after
      - Reset
      - ``reset`` (two resets, APB and stream transfers in the first cycle after), ``realign``
-       (three resets with the links running)
+       (three resets with the links running), ``xnum_start`` (resets of 2 to 12 cycles, live
+       registers read from the first cycle after each)
    * -
      - channels 4 to 16, classes 16 to 64, tokens 256 to 4,096, depth 4 to 32
      - Parameters
@@ -635,11 +691,14 @@ Known weaknesses
 * The ``STATUS`` busy bits are compared with the model in crossings ``s`` to ``s+3`` and from the
   bound on, but not in between, because the length of a bank copy, snapshot copy or scrub is the
   implementation's. The testbench's own ``STATUS`` checks keep one crossing of margin around a
-  raise.
+  raise, except in ``xnum_start`` and ``status_edges``, which count cycles from the locking
+  strobe and check the locked, running, pending and active-table bits in every read.
 * The cycle timing of the live registers and of ``irq_o`` is compared with the model alone, and the
   model self-test derives its expected values from the same reading of the interface
   specification, section "Live registers". A rule misread there would not be caught by a second
-  implementation.
+  implementation. The exceptions are ``XNUM`` and ``XID`` before crossing 0 and the ``STATUS``
+  bits other than the busy bits, which ``xnum_start`` and ``status_edges`` also check by
+  themselves.
 * Only ``live_reads`` reads the live registers at random cycles, together with random clears of
   ``IRQ_STATUS`` and random ``IRQ_ENABLE`` values. The other tests read them at the points their
   sequences choose.
@@ -653,24 +712,32 @@ Known weaknesses
   injected once per build in ``irq``.
 * ``ACCEPTED[k]`` is counted from the records independently, ``RAW[k]`` only from the model
   (the testbench checks ``RAW[k] >= ACCEPTED[k]``).
-* No test takes a 48-bit counter or luminosity bin to 2^32 or above, so the high words, and the
-  latch of the high word on a low-word read, are checked with the value zero only. A test would
-  need more than 2^32 events of one counter.
+* ``lumi_wide`` takes one luminosity bin past 2^32, with a high word of 1, but no test takes a
+  48-bit event counter there, so the high words of ``RAW``, ``ACCEPTED``, ``MB_RAW``,
+  ``MB_ACCEPTED`` and ``INPUT_COUNT`` are read as zero only. Each of them steps at most once per
+  running crossing, so it needs 2^32 (about 4.3 x 10^9) crossings. In ``make test``,
+  ``lumi_wide`` ran at about 3,500 to 4,000 crossings per second on the default build and 15,000
+  on the small one, without traffic and on a loaded machine, and ``long`` ran at 2,840 with
+  traffic in ``make test-long``. At 15,000 per second the counter needs about 80 hours, and the
+  3,600 s limit of ``make test-long`` allows about 5.4 x 10^7 crossings (1.3% of 2^32). The block
+  has no way to preset a counter, and we added no test mode for one.
 * The 24-bit prescale counter of a class with factor 0 wraps only after 2^24 wins, which takes at
   least 17 times the crossings of ``long``, so the wrap is not simulated.
 * The model is told which returns the block accepted and does not predict the arbitration
-  order. ``return_arbiter`` checks the round-robin limit only (a waiting source passed by at most
-  three grants of the others), not which source is taken first.
-* Two reads are not checked against a rule of the interface specification:
+  order, which the interface specification leaves to the implementation within its bound (a
+  requesting source passed by at most three acceptances of the others). ``return_arbiter`` checks
+  that bound.
+* Two cases of the interface specification are not driven or not compared:
 
-  * a read of ``ACTION_MASK`` that no read of a command word precedes. The section "Register
-    map" only says that a command-word read latches its mask for the next mask read, and the
-    model returns the last mask written or latched, of any entry. The comparison uses that
-    choice.
+  * a write of the mask of one entry followed by a command write of another, or a command read
+    between a mask write and its command write. The interface specification, section "Page 5,
+    command", makes ``ACTION_MASK`` one staging register, and the model follows it, but no test
+    drives these sequences.
   * a read of the high word of a 48-bit counter after the low word of another counter of the
     same page. The section "Snapshots and counters" gives the latched high word of the other
-    counter, but the model does not compare such a read. With every high word at zero in the
-    tests the case could not show anyway.
+    counter, but the model does not compare such a read. ``lumi_wide`` checks one such read
+    itself, the high word of bin 6 after the low word of bin 5, which must return bin 5's high
+    word of 1. Elsewhere every high word is zero, so the case cannot show.
 
 * A ``LUMI_SWAP_AT`` write issued while the luminosity scrub runs holds ``pready_o`` low, and with
   it the whole APB bus, until the scrub ends. In ``lumi_scrub_read`` (``make test``) a write
@@ -684,6 +751,37 @@ Known weaknesses
   must then be changed.
 * Seeds are fixed. The random tests run on one to four seeds in ``make test``, and the seed
   sweep above was run once, on commit d1f7392.
-* No test reads ``STATUS`` in the cycle after phase 0, where the running and pending bits change.
-  In the seed sweep ``STATUS`` reads completed only in phases 2, 3, 6, 7 and 8 of the crossings
-  that raise these bits, so their edges are compared with the model in no read.
+* The running and pending bits of ``STATUS`` change at phase 0 of a crossing, but from crossing
+  0 on the block completes no read of page 0 in phases 0 and 1. In ``status_edges`` a page-0 read
+  set up in phases 0 to 5 completed three cycles later (phases 3 to 8), and one set up in phases
+  6, 7 or 8 completed in phase 2, on the default and small builds. The interface specification
+  sets no limit on wait states, so this is allowed, but the cycle of the change and the cycle
+  after it cannot be read through the ports. ``status_edges`` reads both edges in phase 8 before
+  and phase 2 after them, and its reads issued across an edge waited through phases 0 and 1. For
+  the same reason a pending bit is first read four cycles after the write that sets it, not in
+  the cycle after. Before crossing 0 reads complete in every cycle, and ``xnum_start`` reads
+  ``XNUM``, ``XID`` and ``STATUS`` in each of them.
+* The interface specification states these rules, and the model implements them, but no test
+  reaches the cycle or case that would tell a different design apart:
+
+  * a write of ``EVT_RESET_VALUE`` or ``XID_LOAD_VALUE`` completing in phase 8 of the crossing
+    before the raise that uses it;
+  * a ``STALE`` read completing in phase 7 or 8 of a crossing whose age scan finds a due token
+    with the stale FIFO full;
+  * a clear of an ``AUTO_MASK`` bit completing inside the crossing of a rate window end;
+  * the wrap of the 32-bit crossing number. The run bit of the crossing marker in
+    ``tt_regs_timebase`` is set at crossing 1024 and held until reset, which we read in the RTL
+    but did not simulate;
+  * a crossing-ID load to the value the counter would have had anyway;
+  * a frame presented before crossing 0;
+  * a read of ``IRQ_ENABLE`` bits 31:15;
+  * a late request write replaced by a second write before its raise;
+  * a configuration swap at the last crossing of a rate window.
+
+* The fakeram models in ``dv/macros`` and the unreset payload and crossing-ID slots of
+  ``tt_link_channel`` still start with one random value per array in Verilator. A single word
+  left out of an initialisation pass is caught only when its own start value shows. With bin 0
+  of both luminosity tables left out of the clearing pass (a deliberate test bug on a copy),
+  ``lumi`` on the small build failed on 7 of 17 initial-state seeds, and passed on the seed
+  that ``make test`` gives it, because a bin whose epoch bit differs from its table's reads as
+  zero.

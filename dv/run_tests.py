@@ -62,6 +62,9 @@ TESTS = [
     ("return_arbiter", ["default", "small"], [1], 300),
     ("realign", ["default", "small"], [1, 2, 3], 300),
     ("far_request", ["default", "small"], [1], 300),
+    ("xnum_start", ["default", "small"], [1], 300),
+    ("status_edges", ["default", "small"], [1], 400),
+    ("lumi_wide", ["default", "small"], [1], 900),
 ]
 
 LONG_TESTS = [

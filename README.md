@@ -167,8 +167,10 @@ plan in ["Verification"](doc/verification.rst) and the coverage in
   the APB bus, until the scrub ends: about 8,200 cycles (23 µs) in `lumi_scrub_read`. The
   specification allows it, but software sees the stall.
 - The other weaknesses of the tests are listed in "Verification", section "Known weaknesses".
-  Among them, no 48-bit counter passes 2^32, so the high words are read as zero only, and no
-  `STATUS` read falls in the cycle where the running and pending bits change.
+  Among them, no 48-bit event counter passes 2^32 (a luminosity bin does, in `lumi_wide`), so
+  their high words are read as zero only, and no page-0 read completes in phases 0 and 1 of a
+  crossing, so the `STATUS` running and pending edges are read in phase 8 before and phase 2
+  after them.
 - The token proofs run at pools of 8 and 16 tokens, below the build range, through
   `TT_N_TOKENS`, because the ownership invariant grows with the square of the pool. Their
   concurrent SVA versions (`formal/*_sva.sv`) run in every top-level test and in the `tt_token`
