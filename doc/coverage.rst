@@ -79,18 +79,16 @@ File               Branch lines          Arm
 =================  ====================  ====================================================
 ``tt_regs``        698, 700              ``XNUM`` and ``XID`` read before crossing 0, driven
                                          by ``xnum_start`` since this run
-``tt_token``       393                   scan phase of the state RAM with no row to scan, not
-                                         decided from the specification (below)
+``tt_token``       393                   state RAM schedule with no phase bit set and no
+                                         initialisation running, unreachable (below)
 =================  ====================  ====================================================
 
-The interface specification gives the age scan no token to scan in three cases: the cycles
-before crossing 0, the start-up crossings, and a running crossing whose number is a multiple of
-``N_TOKENS``, where token 0 is skipped (section "Age scan"). Every run of ``make
-test`` passes through all three at both sizes. On the small build the first running crossing,
-1024, is such a multiple, and on the default build ``rates`` and ``veto`` run past crossing
-4096. Since the arm stayed unreached, its condition is not one of these three.
-Whether the ports can reach it at some build size cannot be decided from the specification and
-needs a reading of the RTL of ``tt_token``.
+The arm of ``tt_token`` is the fall-through of the state RAM schedule after the last phase. The
+phase bits come from ``tt_phase_copy``, a register that has exactly one bit set from the second
+cycle after reset on, and is all zero only in the first, when the initialisation of the state
+RAM is already running and takes the first branch. We read this in the RTL, and the assertion
+``copies_agree`` of ``tt_phase_copy`` checks the one-hot property in every test, so the arm cannot
+be reached. It is not excluded, because the exclusion list keeps whole lines only.
 
 Cover points
 ------------
