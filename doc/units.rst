@@ -19,8 +19,8 @@ the aligned ID is not the previous one plus one.
 A unit with wide fan-out keeps its own registered copy of the phase, stepped in parallel with
 ``phase_o``, rather than decoding ``phase_o`` in many places.
 
-``cfg_o`` carries the shadow configuration. It does not change from the raise of a swap until
-``swap_busy_i`` has fallen and four crossings have passed, so every unit copies the same values
+``cfg_o`` carries the shadow configuration. It does not change from the raise of a swap at ``s`` until
+crossing ``s+4`` or the fall of ``swap_busy_i``, whichever is later, so every unit copies the same values
 when the swap flag reaches its stage.
 
 Pipeline signals
@@ -73,7 +73,7 @@ Token state RAM schedule
 
 The per-token state RAM is single-port and runs this schedule every crossing. A write and a
 later read of the same row in one crossing see each other, which gives the outcomes in the
-specification's table of requests that meet.
+interface specification, section "Requests that meet".
 
 =====  =======================================
 Phase  Access
@@ -90,7 +90,7 @@ Phase  Access
 =====  =======================================
 
 The free-list RAM takes the pop of the issue, up to three pushes (first return, second return,
-release, in that order) and the head prefetch in the phases its designer picks.
+release, in that order) and the head prefetch, in phases that ``tt_token`` chooses.
 
 Register bus
 ------------
