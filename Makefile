@@ -125,10 +125,16 @@ GATE_DEFINES = -DTT_N_CHANNELS=4 -DTT_N_CLASSES=16 -DTT_N_TOKENS=256 -DTT_ALIGN_
 IVERILOG ?= iverilog
 VVP ?= vvp
 
-.PHONY: gate gate-netlist gate-smoke gate-reset
+# Tests run on the simulator of gate-smoke, as test:seed with the seeds of make test. irq raises
+# the sticky bits and irq_o, and live_reads seed 127 reads STATUS in the cycle after the locking
+# strobe.
+GATE_TESTS ?= irq:1 live_reads:127
+
+.PHONY: gate gate-netlist gate-smoke gate-tests gate-reset
 gate:
 	status=0; \
 	$(MAKE) --no-print-directory gate-smoke || status=1; \
+	$(MAKE) --no-print-directory gate-tests || status=1; \
 	$(MAKE) --no-print-directory gate-reset || status=1; \
 	exit $$status
 
@@ -158,6 +164,25 @@ gate-smoke: gate-netlist
 	  +verilator+seed+$(GATE_SEED) > smoke.log 2>&1; \
 	  code=$$?; grep -E '^(FIGURE|PASS|FAIL)' smoke.log; \
 	  test $$code -eq 0 && grep -q '^PASS smoke' smoke.log
+
+# A simulator older than the netlist belongs to another synthesis run, so it is not used.
+gate-tests: gate-netlist
+	@test -n "$(strip $(GATE_TESTS))" || { echo "gate: GATE_TESTS is empty"; exit 1; }
+	@test $(GATE_DIR)/smoke/Vtt_tb -nt $(GATE_NETLIST) || { echo "gate: no simulator of this" \
+	  "netlist in $(GATE_DIR)/smoke, run make gate-smoke first"; exit 1; }
+	mkdir -p $(GATE_DIR)/tests
+	status=0; \
+	for entry in $(GATE_TESTS); do \
+	  name=$${entry%%:*}; seed=$${entry#*:}; log=$${name}_$${seed}.log; start=$$(date +%s); \
+	  ( cd $(GATE_DIR)/tests && $(GATE_DIR)/smoke/Vtt_tb +TEST=$$name +SEED=$$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) > $$log 2>&1 ); \
+	  code=$$?; grep -E '^(FIGURE|PASS|FAIL)' $(GATE_DIR)/tests/$$log; \
+	  echo "gate-tests: $$name seed $$seed ran $$(( $$(date +%s) - start )) s, exit code $$code"; \
+	  if test $$code -ne 0 || ! grep -q "^PASS $$name seed=$$seed" $(GATE_DIR)/tests/$$log; then \
+	    echo "FAIL gate-tests $$name seed $$seed, see $(GATE_DIR)/tests/$$log"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 gate-reset: gate-netlist
 	mkdir -p $(GATE_DIR)/reset
