@@ -496,10 +496,66 @@ c94bce7, which for these units is that of the present RTL):
 
 The clock tree of ``tt_class`` took its port reference from a register at 273.5 ps at BC, and
 2,635 hold endpoints were padded to the 25 ps margin. The routing demand of the whole die was
-12.8 % of its resources, so the overflow lies in small regions. We expect them at the pins of
-the RAM macros, which carry 256 write-data inputs and 256 read-data outputs each and draw most of
-the hold buffers (the register-to-macro paths), but the congestion map was not examined. Fewer
-macros for the class lanes, or a wider macro halo, are the next things to try.
+12.8 % of its resources, so the overflow lies in small regions.
+
+Congestion of ``tt_class`` and fewer macros
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We read the stopped run from its global-route database (``5_1_grt-failed.odb``) and from the final
+congestion report of global route. The 104 overflows lie in 80 GCells of 0.57 µm, 48 of them
+horizontal and 32 vertical, and all of them sit in two channels of 4 µm:
+
+================================  ========  =========  ==============================================
+Region (µm)                       GCells    Overflow   Between
+================================  ========  =========  ==============================================
+x 168.2 to 179.6, y 18.8 to 49.6  69        83         the two glitch-counter macros, pin edges at
+                                                       x 171.6 and 175.6
+x 71.3 to 79.2, y 46.7 to 49.6    11        21         the macros of lanes 4 and 7, pin edges at
+                                                       x 73.5 and 77.5
+================================  ========  =========  ==============================================
+
+A ``fakeram7_64x256`` has all 521 signal pins on one vertical edge of 46.8 µm, on M4. With the halo of
+2 µm the macro placer set these two pairs of macros pin edge to pin edge. 99 of the 104 overflows
+lie at the height of the ``rd_out`` pins, and the nets named in the report are mostly the read
+data of the counter RAM, then the read data of lanes 4 and 7 and the counter write data. By layer
+the overflows are 4 on M2, 14 on M3, 12 on M4, 23 on M5, 34 on M6 and 17 on M7. Every one of the
+ten macros had all 256 ``wd_in`` pins wired. A lane row uses 161 bits, so each lane macro had 95
+write inputs tied off, with a tie cell for each (760 in all), and 161 loaded ``rd_out`` pins,
+against 256 on each counter macro. The staging row drove the write inputs of all eight lane
+macros.
+
+``tt_class`` now needs fewer macros:
+
+* With at most four class rows, lanes share a RAM. At the reduced size (two rows) four lanes share
+  one, and each RAM reads one row of one lane per phase in phases 1 to 8. The class result keeps
+  its timing, and a row that was never written is marked by a flag per class instead of a clear
+  pass.
+* The 32 glitch counters and their snapshot copies share one RAM. Each row of eight counters has
+  a live bank and a snapshot bank, and a snapshot writes the new counts to the other bank and
+  makes it live, so the row is still read and written once per crossing.
+
+At the reduced size the unit has three macros, with 768 wired write inputs (190 of them tied off)
+against 2,560 before and 578 loaded read outputs against 1,800. ``syn/config.mk`` also
+gives ``tt_class`` alone a macro halo of 8 µm on the left and right (``MACRO_PLACE_HALO = 8 2``),
+so two pin edges can no longer face each other across less than 16 µm.
+
+=======================  ==============  ======================  ===========  ==================  ============
+Size                     Standard cells  RAM macros              Setup WC     Register-to-        Hold BC
+                                                                 (ps)         register WC (ps)    (ps)
+=======================  ==============  ======================  ===========  ==================  ============
+reduced                  12,601          3 ``fakeram7_64x256``   1,072.0      1,718.5             -34.8
+default                  31,260          25 ``fakeram7_64x256``  1,193.6      1,852.7             -34.8
+=======================  ==============  ======================  ===========  ==================  ============
+
+The reduced size was measured with ``make synth SYNTH_TOP=tt_class TT_SIZE=reduced`` and the
+default size with ``make synth SYNTH_TOP=tt_class``. Before the change the reduced size had
+16,496 standard cells and 10 macros. At the default size the lanes still need all 24 of their
+macros, since eight class rows take phases 1 to 8, and only the glitch counters save one. The
+hold figures are before clock-tree synthesis, with 876 failing endpoints at the reduced size and
+1,033 at the default size.
+
+The layout of ``tt_class`` with this RTL and halo has not been run, so whether global route now
+passes is not known.
 
 Runs stopped by us in detailed route, to give their slot to the runs above (RTL of commit
 d1f7392, flow without the port reference): ``tt_link_rx`` and ``tt_token``. After the repair of

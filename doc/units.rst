@@ -112,9 +112,32 @@ Aborts and Accepts, records) are taken at the start of port crossing ``s+3``, an
 specification, section "Snapshots and counters", gives the boundary of every counter.
 
 ``tt_class`` keeps its lane tables and its busy-glitch counters in RAM macros at every size
-(``tt_ram_sp`` with ``FORCE_MACROS``), so the unit fits a layout run at the reduced size. The 32
-glitch counters and their snapshot copies sit in four rows of eight, each read and written back
-once per crossing in phases 1 to 8, and a ``GLITCHES`` read takes the RAM in phase 0.
+(``tt_ram_sp`` with ``FORCE_MACROS``), so the unit fits a layout run at the reduced size. When
+there are few class rows (``N_CLASSES / 8``), lanes share a RAM, as far as the reads of a crossing
+fit into phases 1 to 8:
+
+=========  ===========  =========  ===============
+Classes    Class rows   Lane RAMs  Lanes per RAM
+=========  ===========  =========  ===============
+16         2            2          4
+24 and 32  3 and 4      4          2
+40 to 64   5 to 8       8          1
+=========  ===========  =========  ===============
+
+Each lane RAM reads one row of one of its lanes per phase from phase 1 on, taking the lanes of a
+row in turn. A row of eight classes is evaluated once all its lanes are read, so the last row
+of a crossing is read in phase 8 or earlier. A lane row is ``2 * WORD_BITS + 33`` bits, which
+takes one ``fakeram7_64x256`` up to 6 channels, two up to 14 and three above. A row that was never
+written is marked blank in a flag per class instead of being cleared in the RAM. The lanes wait
+``2 * N_CLASSES / 8`` cycles after reset before ``init_done_o`` may rise, as a clear pass over one
+lane would.
+
+The 32 glitch counters sit in one RAM of four rows of eight counters, each row with a live bank
+and a snapshot bank. A row is read from its live bank in phase ``2r+1`` and written back in
+phase ``2r+2``. In a crossing with a snapshot the new counts go to the other bank, which becomes
+live, so the old live bank is the copy. Only the live banks are cleared after reset, and a
+snapshot bank reads as zero until the first snapshot of its row. A ``GLITCHES`` read takes the
+RAM in phase 0.
 
 ``tt_class`` keeps an active-bank bit and a dirty bit per class row. A row commit writes the
 inactive bank and marks the row dirty, and a swap flips the dirty rows, so the class table needs

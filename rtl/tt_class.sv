@@ -22,17 +22,24 @@ module tt_class
   // SIZES
   localparam int unsigned ROWS = N_CLASS_CYCLES;
   localparam int unsigned ROW_BITS = $clog2(ROWS);
-  localparam int unsigned RAM_DEPTH = 2 * ROWS;
-  localparam int unsigned RAM_ADDR_BITS = $clog2(RAM_DEPTH);
   localparam int unsigned LANE_BITS = $clog2(N_LANES);
+  localparam int unsigned LAST_PHASE = PHASES - 1;
+  // Lanes per RAM, limited by the reads that fit in phases 1 to 8
+  localparam int unsigned SHARE = (4 * ROWS <= LAST_PHASE) ? 4 : (2 * ROWS <= LAST_PHASE) ? 2 : 1;
+  localparam int unsigned SUB_BITS = (SHARE > 1) ? $clog2(SHARE) : 1;
+  localparam int unsigned N_RAMS = N_LANES / SHARE;
+  localparam int unsigned RAM_BITS = (N_RAMS > 1) ? $clog2(N_RAMS) : 1;
+  localparam int unsigned RAM_DEPTH = 2 * ROWS * SHARE;
+  localparam int unsigned RAM_ADDR_BITS = $clog2(RAM_DEPTH);
+  localparam int unsigned INIT_CYCLES = 2 * ROWS;
+  localparam int unsigned INIT_BITS = $clog2(INIT_CYCLES);
   localparam int unsigned INDEX_BITS = ROW_BITS + LANE_BITS;
   localparam int unsigned REG_BITS = 32;
   localparam int unsigned PARTITION_BITS = $clog2(N_PARTITIONS);
-  localparam int unsigned LAST_PHASE = PHASES - 1;
   localparam int unsigned RESULT_PHASE = 1;  // class result loads at its end
   localparam int unsigned STEP_PHASE = 1;  // minimum-bias add
   localparam int unsigned DECIDE_PHASE = 2;  // minimum-bias compare, mask update
-  localparam int unsigned LAST_ROW_PHASE = ROWS;
+  localparam int unsigned LAST_READ_PHASE = ROWS * SHARE;
 
   // PAGE 2 OFFSETS
   localparam logic [11:0] OFFSET_STAGE_MASK = 12'h000;
@@ -61,23 +68,28 @@ module tt_class
   assign swap_now = phase0 && aligned_i.marker.swap;
 
   // INITIALISATION
-  // The lanes are cleared by their own pass, and the unit answers once the glitch counters are
-  // cleared as well.
-  logic                     lanes_ready;
-  logic                     counts_ready;
-  logic                     init_done;
-  logic [RAM_ADDR_BITS-1:0] init_addr;
+  // The lane RAMs are not cleared, because a row that was never written is flagged blank. The
+  // lanes still hold the unit for 2*ROWS cycles after reset, as a clear pass over the two banks of
+  // one lane would, so the ready cycle does not depend on how many lanes share a RAM. The unit
+  // answers once the glitch counters are cleared as well.
+  logic                 lanes_ready_q;
+  logic [INIT_BITS-1:0] init_count_q;
+  logic                 counts_ready;
+  logic                 init_done;
 
-  tt_init_count #(
-      .DEPTH(RAM_DEPTH)
-  ) u_init (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .addr_o(init_addr),
-      .done_o(lanes_ready)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_count_q  <= '0;
+      lanes_ready_q <= 1'b0;
+    end else if (!lanes_ready_q) begin
+      init_count_q <= init_count_q + 1'b1;
+      if (init_count_q == INIT_BITS'(INIT_CYCLES - 1)) begin
+        lanes_ready_q <= 1'b1;
+      end
+    end
+  end
 
-  assign init_done   = lanes_ready && counts_ready;
+  assign init_done   = lanes_ready_q && counts_ready;
   assign init_done_o = init_done;
 
   // BUSY FILTER
@@ -163,25 +175,29 @@ module tt_class
   // BANK POINTERS
   // Each row has its own active bank. A committed row goes to the inactive bank and is marked
   // dirty, and a swap flips the dirty rows, so no bank copy is needed after a swap.
-  logic        [ N_CLASSES-1:0] active_bank_q;
-  logic        [ N_CLASSES-1:0] dirty_q;
+  logic        [    N_CLASSES-1:0] active_bank_q;
+  logic        [    N_CLASSES-1:0] dirty_q;
+  logic        [    N_CLASSES-1:0] blank_q;  // bank 0 of the row never written
 
   // SOFTWARE ROW ACCESS
-  tt_bus_rsp_t                  rsp_q;
-  logic                         answered_q;
-  logic                         sw_pending_q;
-  logic                         sw_write_q;
-  logic        [CLASS_BITS-1:0] sw_class_q;
-  logic                         sw_in_range;
-  logic        [INDEX_BITS-1:0] sw_index;
-  logic        [ LANE_BITS-1:0] sw_lane;
-  logic        [   N_LANES-1:0] sw_lane_hot;
-  logic        [  ROW_BITS-1:0] sw_row;
-  logic                         sw_bank;
-  logic                         sw_go;
-  logic                         sw_capture_q;
-  logic                         sw_capture_hit_q;
-  logic        [ LANE_BITS-1:0] sw_capture_lane_q;
+  tt_bus_rsp_t                     rsp_q;
+  logic                            answered_q;
+  logic                            sw_pending_q;
+  logic                            sw_write_q;
+  logic        [   CLASS_BITS-1:0] sw_class_q;
+  logic                            sw_in_range;
+  logic        [   INDEX_BITS-1:0] sw_index;
+  logic        [    LANE_BITS-1:0] sw_lane;
+  logic        [     RAM_BITS-1:0] sw_ram;
+  logic        [     SUB_BITS-1:0] sw_sub;
+  logic        [     ROW_BITS-1:0] sw_row;
+  logic                            sw_bank;
+  logic                            sw_blank;
+  logic        [RAM_ADDR_BITS-1:0] sw_addr;
+  logic                            sw_go;
+  logic                            sw_capture_q;
+  logic                            sw_capture_hit_q;
+  logic        [     RAM_BITS-1:0] sw_capture_ram_q;
 
   if (N_CLASSES < MAX_CLASSES) begin : g_class_range
     assign sw_in_range = (sw_class_q < CLASS_BITS'(N_CLASSES));
@@ -191,10 +207,13 @@ module tt_class
 
   assign sw_index = sw_class_q[INDEX_BITS-1:0];
   assign sw_lane = sw_class_q[LANE_BITS-1:0];
-  assign sw_lane_hot = {{(N_LANES - 1) {1'b0}}, 1'b1} << sw_lane;
+  assign sw_ram = RAM_BITS'(32'(sw_lane) / SHARE);
+  assign sw_sub = SUB_BITS'(32'(sw_lane) % SHARE);
   assign sw_row = sw_index[INDEX_BITS-1:LANE_BITS];
   assign sw_bank  = sw_write_q ? !active_bank_q[sw_index] :
                                  (active_bank_q[sw_index] ^ dirty_q[sw_index]);
+  assign sw_blank = blank_q[sw_index] && !sw_bank;
+  assign sw_addr = RAM_ADDR_BITS'((32'(sw_row) * SHARE + 32'(sw_sub)) * 2 + 32'(sw_bank));
 
   // Phase 0 belongs to software. Before the first valid crossing the RAMs carry no evaluation,
   // so an access is taken at once there and does not depend on the phase being locked.
@@ -216,19 +235,34 @@ module tt_class
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blank_q <= '1;
+    end else if (sw_go && sw_write_q && sw_in_range && !sw_bank) begin
+      blank_q[sw_index] <= 1'b0;
+    end
+  end
+
   // LANES
+  // Lane l keeps its rows in RAM l/SHARE at address ((row*SHARE + l%SHARE)*2 + bank). Every RAM
+  // reads one row per phase from phase 1 on, the lanes of a row in turn, so a row of eight
+  // classes is complete after SHARE reads and the last row is read in phase ROWS*SHARE.
+  logic [  PHASE_BITS-1:0]                    eval_slot;
   logic                                       eval_read;
   logic [    ROW_BITS-1:0]                    eval_row;
+  logic [    SUB_BITS-1:0]                    eval_sub;
   logic                                       eval_valid_q;
   logic [    ROW_BITS-1:0]                    eval_row_q;
-  logic [     N_LANES-1:0]                    lane_ce;
-  logic [     N_LANES-1:0]                    lane_we;
-  logic [     N_LANES-1:0]                    lane_sw;
-  logic [     N_LANES-1:0][RAM_ADDR_BITS-1:0] lane_addr;
-  logic [     N_LANES-1:0][    WORD_BITS-1:0] row_mask;
-  logic [     N_LANES-1:0][    WORD_BITS-1:0] row_value;
-  logic [     N_LANES-1:0][ N_PARTITIONS-1:0] row_idle;
-  logic [     N_LANES-1:0]                    row_enable;
+  logic [    SUB_BITS-1:0]                    eval_sub_q;
+  logic [      N_RAMS-1:0]                    ram_ce;
+  logic [      N_RAMS-1:0]                    ram_we;
+  logic [      N_RAMS-1:0]                    ram_sw;
+  logic [      N_RAMS-1:0][RAM_ADDR_BITS-1:0] ram_addr;
+  logic [      N_RAMS-1:0]                    eval_blank_q;
+  logic [      N_RAMS-1:0][    WORD_BITS-1:0] row_mask;
+  logic [      N_RAMS-1:0][    WORD_BITS-1:0] row_value;
+  logic [      N_RAMS-1:0][ N_PARTITIONS-1:0] row_idle;
+  logic [      N_RAMS-1:0]                    row_enable;
   logic [     N_LANES-1:0]                    clean;
   logic [     N_LANES-1:0]                    fire;
 
@@ -237,50 +271,61 @@ module tt_class
   logic [N_PARTITIONS-1:0]                    stage_idle_q;
   logic                                       stage_enable_q;
 
-  assign eval_read = lanes_ready && (|at_phase[LAST_ROW_PHASE:1]);
-  assign eval_row  = ROW_BITS'(phase - 1'b1);
+  assign eval_read = lanes_ready_q && (|at_phase[LAST_READ_PHASE:1]);
+  assign eval_slot = phase - 1'b1;
+  assign eval_row  = ROW_BITS'(eval_slot / PHASE_BITS'(SHARE));
+  assign eval_sub  = SUB_BITS'(eval_slot % PHASE_BITS'(SHARE));
 
-  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
-    logic eval_bank;
+  for (genvar ram = 0; ram < N_RAMS; ram++) begin : g_lane
+    localparam int unsigned RAM_INDEX = ram;
+    localparam int unsigned FIRST_LANE = RAM_INDEX * SHARE;
 
-    assign eval_bank = active_bank_q[{eval_row, LANE_BITS'(lane)}];
-    assign lane_sw[lane] = sw_go && sw_in_range && sw_lane_hot[lane];
-    assign lane_ce[lane] = !lanes_ready || lane_sw[lane] || eval_read;
-    assign lane_we[lane] = !lanes_ready || (lane_sw[lane] && sw_write_q);
+    logic [   INDEX_BITS-1:0] eval_index;
+    logic                     eval_bank;
+    logic [RAM_ADDR_BITS-1:0] eval_addr;
 
-    always_comb begin
-      if (!lanes_ready) begin
-        lane_addr[lane] = init_addr;
-      end else if (lane_sw[lane]) begin
-        lane_addr[lane] = {sw_row, sw_bank};
+    assign eval_index = INDEX_BITS'(32'(eval_row) * N_LANES + FIRST_LANE + 32'(eval_sub));
+    assign eval_bank = active_bank_q[eval_index];
+    assign ram_sw[ram] = sw_go && sw_in_range && (32'(sw_ram) == RAM_INDEX);
+    assign ram_ce[ram] = ram_sw[ram] || eval_read;
+    assign ram_we[ram] = ram_sw[ram] && sw_write_q;
+
+    assign eval_addr = RAM_ADDR_BITS'((32'(eval_row) * SHARE + 32'(eval_sub)) * 2 + 32'(eval_bank));
+    assign ram_addr[ram] = ram_sw[ram] ? sw_addr : eval_addr;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        eval_blank_q[ram] <= 1'b0;
       end else begin
-        lane_addr[lane] = {eval_row, eval_bank};
+        eval_blank_q[ram] <= blank_q[eval_index] && !eval_bank;
       end
     end
 
     tt_class_lane #(
+        .SHARE(SHARE),
         .DEPTH(RAM_DEPTH)
     ) u_lane (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .ram_ce_i      (lane_ce[lane]),
-        .ram_we_i      (lane_we[lane]),
-        .clear_i       (!lanes_ready),
-        .ram_addr_i    (lane_addr[lane]),
+        .ram_ce_i      (ram_ce[ram]),
+        .ram_we_i      (ram_we[ram]),
+        .ram_addr_i    (ram_addr[ram]),
         .stage_mask_i  (stage_mask_q),
         .stage_value_i (stage_value_q),
         .stage_idle_i  (stage_idle_q),
         .stage_enable_i(stage_enable_q),
-        .row_mask_o    (row_mask[lane]),
-        .row_value_o   (row_value[lane]),
-        .row_idle_o    (row_idle[lane]),
-        .row_enable_o  (row_enable[lane]),
+        .row_mask_o    (row_mask[ram]),
+        .row_value_o   (row_value[ram]),
+        .row_idle_o    (row_idle[ram]),
+        .row_enable_o  (row_enable[ram]),
         .match_en_i    (eval_valid_q),
+        .match_sub_i   (eval_sub_q),
+        .match_blank_i (eval_blank_q[ram]),
         .word_i        (word_q),
         .bad_i         (bad_q),
         .busy_i        (busy_q),
-        .clean_o       (clean[lane]),
-        .fire_o        (fire[lane])
+        .clean_o       (clean[ram*SHARE+:SHARE]),
+        .fire_o        (fire[ram*SHARE+:SHARE])
     );
   end
 
@@ -301,12 +346,14 @@ module tt_class
     if (!rst_ni) begin
       eval_valid_q  <= 1'b0;
       eval_row_q    <= '0;
+      eval_sub_q    <= '0;
       match_valid_q <= 1'b0;
       match_row_q   <= '0;
     end else begin
       eval_valid_q  <= eval_read;
       eval_row_q    <= eval_row;
-      match_valid_q <= eval_valid_q;
+      eval_sub_q    <= eval_sub;
+      match_valid_q <= eval_valid_q && (eval_sub_q == SUB_BITS'(SHARE - 1));
       match_row_q   <= eval_row_q;
     end
   end
@@ -494,10 +541,10 @@ module tt_class
       stage_enable_q <= 1'b0;
     end else if (sw_capture_q) begin
       if (sw_capture_hit_q) begin
-        stage_mask_q   <= row_mask[sw_capture_lane_q];
-        stage_value_q  <= row_value[sw_capture_lane_q];
-        stage_idle_q   <= row_idle[sw_capture_lane_q];
-        stage_enable_q <= row_enable[sw_capture_lane_q];
+        stage_mask_q   <= row_mask[sw_capture_ram_q];
+        stage_value_q  <= row_value[sw_capture_ram_q];
+        stage_idle_q   <= row_idle[sw_capture_ram_q];
+        stage_enable_q <= row_enable[sw_capture_ram_q];
       end else begin
         stage_mask_q   <= '0;
         stage_value_q  <= '0;
@@ -523,18 +570,18 @@ module tt_class
   // ROW REQUESTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sw_pending_q      <= 1'b0;
-      sw_write_q        <= 1'b0;
-      sw_class_q        <= '0;
-      sw_capture_q      <= 1'b0;
-      sw_capture_hit_q  <= 1'b0;
-      sw_capture_lane_q <= '0;
+      sw_pending_q     <= 1'b0;
+      sw_write_q       <= 1'b0;
+      sw_class_q       <= '0;
+      sw_capture_q     <= 1'b0;
+      sw_capture_hit_q <= 1'b0;
+      sw_capture_ram_q <= '0;
     end else begin
       sw_capture_q <= sw_go && !sw_write_q;
       if (sw_go) begin
-        sw_pending_q      <= 1'b0;
-        sw_capture_hit_q  <= sw_in_range;
-        sw_capture_lane_q <= sw_lane;
+        sw_pending_q     <= 1'b0;
+        sw_capture_hit_q <= sw_in_range && !sw_blank;
+        sw_capture_ram_q <= sw_ram;
       end else if (bus_take && bus_req_i.write && (hit_row_write || hit_row_read)) begin
         sw_pending_q <= 1'b1;
         sw_write_q   <= hit_row_write;
@@ -594,7 +641,7 @@ module tt_class
   `TT_ASSERT(one_deferred_access, !(glitch_pending_q && (sw_pending_q || sw_capture_q)))
   `TT_ASSERT(glitch_answer_alone, glitch_done |-> (glitch_pending_q && !sw_capture_q))
   `TT_ASSERT(software_in_own_slot, sw_go |-> (phase0 || !aligned_i.marker.valid))
-  `TT_ASSERT(one_software_lane, $onehot0(lane_sw))
+  `TT_ASSERT(one_software_ram, $onehot0(ram_sw))
   `TT_ASSERT(staging_held, (sw_pending_q && sw_write_q) |=>
                            $stable({stage_mask_q, stage_value_q, stage_idle_q, stage_enable_q}))
   `TT_ASSERT(match_row_range, match_valid_q |-> (32'(match_row_q) < ROWS))

@@ -31,6 +31,7 @@ module tt_class_busy
   localparam int unsigned LANE_BITS = $clog2(PER_ROW);
   localparam int unsigned COUNT_ROWS = N_PARTITIONS / PER_ROW;
   localparam int unsigned ROW_BITS = $clog2(COUNT_ROWS);
+  localparam int unsigned COUNT_ADDR_BITS = ROW_BITS + 1;
 
   logic phase0;
 
@@ -116,15 +117,15 @@ module tt_class_busy
   assign filtered_o = filtered_q;
 
   // GLITCH COUNTERS
-  // Row r of the counter RAM holds the counters of partitions 8r to 8r+7 and their snapshot
-  // copies. The glitches of a crossing are taken at the next phase 0, when its run and snapshot
-  // flags arrive, and each row is read in phase 2r+1 and written back in phase 2r+2. The write
-  // stores the count before the add as the snapshot, so the copy is atomic per row and complete
-  // within the crossing. Phase 0 is left to snapshot reads.
-  typedef struct packed {
-    logic [PER_ROW-1:0][FAULT_COUNT_BITS-1:0] snap;
-    logic [PER_ROW-1:0][FAULT_COUNT_BITS-1:0] count;
-  } count_row_t;
+  // Row r of the counter RAM has two banks, each with the counters of partitions 8r to 8r+7. One
+  // bank holds the live counts and the other their snapshot copy. The glitches of a crossing are
+  // taken at the next phase 0, when its run and snapshot flags arrive, and each row is read from
+  // its live bank in phase 2r+1 and written back in phase 2r+2. A snapshot writes the new counts
+  // to the other bank and makes it live, so the old live bank becomes the copy. The copy is
+  // therefore atomic per row and complete within the crossing. Phase 0 is left to snapshot reads.
+  // Only the live banks are cleared after reset, and a snapshot bank reads as zero until the
+  // first snapshot of its row.
+  typedef struct packed {logic [PER_ROW-1:0][FAULT_COUNT_BITS-1:0] count;} count_row_t;
 
   logic [N_PARTITIONS-1:0][ACC_BITS-1:0] pending_q;  // glitches of the crossing being added
   logic                                  pending_run_q;
@@ -133,6 +134,8 @@ module tt_class_busy
   logic                                  glitch_q;
   logic                                  init_done;
   logic [    ROW_BITS-1:0]               init_addr;
+  logic [  COUNT_ROWS-1:0]               live_bank_q;
+  logic [  COUNT_ROWS-1:0]               snapped_q;  // snapshot bank holds a copy
 
   tt_init_count #(
       .DEPTH(COUNT_ROWS)
@@ -163,19 +166,22 @@ module tt_class_busy
   end
 
   // COUNTER RAM SCHEDULE
-  logic                                     update_read;
-  logic                                     update_write;
-  logic       [ ROW_BITS-1:0]               update_row;
-  logic                                     sw_read;
-  logic                                     sw_capture_q;
-  logic       [LANE_BITS-1:0]               sw_lane_q;
-  logic                                     ram_ce;
-  logic                                     ram_we;
-  logic       [ ROW_BITS-1:0]               ram_addr;
-  count_row_t                               ram_wdata;
-  count_row_t                               ram_rdata;
-  count_row_t                               updated;
-  logic       [  PER_ROW-1:0][ACC_BITS-1:0] row_pending;
+  logic                                           update_read;
+  logic                                           update_write;
+  logic       [       ROW_BITS-1:0]               update_row;
+  logic                                           update_bank;
+  logic       [       ROW_BITS-1:0]               sw_row;
+  logic                                           sw_read;
+  logic                                           sw_capture_q;
+  logic                                           sw_snapped_q;
+  logic       [      LANE_BITS-1:0]               sw_lane_q;
+  logic                                           ram_ce;
+  logic                                           ram_we;
+  logic       [COUNT_ADDR_BITS-1:0]               ram_addr;
+  count_row_t                                     ram_wdata;
+  count_row_t                                     ram_rdata;
+  count_row_t                                     updated;
+  logic       [        PER_ROW-1:0][ACC_BITS-1:0] row_pending;
 
   always_comb begin
     update_read  = 1'b0;
@@ -194,6 +200,7 @@ module tt_class_busy
   end
 
   assign sw_read = read_i && init_done && !sw_capture_q && !update_read && !update_write;
+  assign sw_row = read_partition_i[LANE_BITS+:ROW_BITS];
 
   assign row_pending = pending_q[{update_row, LANE_BITS'(0)}+:PER_ROW];
 
@@ -203,20 +210,29 @@ module tt_class_busy
       if (pending_run_q) begin
         updated.count[i] = ram_rdata.count[i] + FAULT_COUNT_BITS'(row_pending[i]);
       end
-      if (pending_snap_q) begin
-        updated.snap[i] = ram_rdata.count[i];
-      end
     end
   end
 
+  assign update_bank = live_bank_q[update_row] ^ (update_write && pending_snap_q);
+
   assign ram_ce = !init_done || update_read || update_write || sw_read;
   assign ram_we = !init_done || update_write;
-  assign ram_addr  = !init_done ? init_addr :
-                     sw_read ? read_partition_i[LANE_BITS+:ROW_BITS] : update_row;
+  assign ram_addr  = !init_done ? {init_addr, 1'b0} :
+                     sw_read ? {sw_row, !live_bank_q[sw_row]} : {update_row, update_bank};
   assign ram_wdata = init_done ? updated : '0;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_bank_q <= '0;
+      snapped_q   <= '0;
+    end else if (update_write && pending_snap_q) begin
+      live_bank_q[update_row] <= !live_bank_q[update_row];
+      snapped_q[update_row]   <= 1'b1;
+    end
+  end
+
   tt_ram_sp #(
-      .DEPTH       (COUNT_ROWS),
+      .DEPTH       (2 * COUNT_ROWS),
       .WIDTH       ($bits(count_row_t)),
       .FORCE_MACROS(1'b1),
       .READ_HOLD   (1'b0)
@@ -232,17 +248,19 @@ module tt_class_busy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sw_capture_q <= 1'b0;
+      sw_snapped_q <= 1'b0;
       sw_lane_q    <= '0;
     end else begin
       sw_capture_q <= sw_read;
       if (sw_read) begin
-        sw_lane_q <= read_partition_i[LANE_BITS-1:0];
+        sw_snapped_q <= snapped_q[sw_row];
+        sw_lane_q    <= read_partition_i[LANE_BITS-1:0];
       end
     end
   end
 
   assign read_done_o = sw_capture_q;
-  assign read_data_o = ram_rdata.snap[sw_lane_q];
+  assign read_data_o = sw_snapped_q ? ram_rdata.count[sw_lane_q] : '0;
   assign glitch_o    = glitch_q;
   assign init_done_o = init_done;
 

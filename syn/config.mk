@@ -39,6 +39,12 @@ export ADDITIONAL_LEFS = $(foreach macro,$(TT_MACROS),$(PLATFORM_DIR)/lef/$(macr
 export ADDITIONAL_LIBS = $(foreach macro,$(TT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+# A fakeram7_64x256 has all its pins on one vertical edge. In tt_class the 2 um halo let the
+# placer set two macros pin edge to pin edge with a 4 um channel between them, where global route
+# overflowed, so that unit keeps 8 um free on the left and right of every macro.
+ifeq ($(DESIGN_NAME),tt_class)
+export MACRO_PLACE_HALO = 8 2
+endif
 
 # CORNERS
 export CORNER = WC
