@@ -121,6 +121,11 @@ ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT
 # The cell models set their own `timescale, which carries over to the files after them, so
 # they come last.
 GATE_MODELS = $(wildcard $(TT_ROOT)/dv/macros/*.sv) $(ASAP7_CELL_MODELS)
+# Verilator takes the flop cells from dv/gate in place of the flow's sequential cell file,
+# whose primitives let a flop see the value another flop takes at the same clock edge.
+ASAP7_SEQ_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*SEQ_RVT*.v)
+GATE_VERILATOR_MODELS = $(wildcard $(TT_ROOT)/dv/macros/*.sv) \
+  $(filter-out $(ASAP7_SEQ_MODELS),$(ASAP7_CELL_MODELS)) $(TT_ROOT)/dv/gate/tt_gate_cells.v
 GATE_DEFINES = -DTT_N_CHANNELS=4 -DTT_N_CLASSES=16 -DTT_N_TOKENS=256 -DTT_ALIGN_DEPTH=4
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -130,9 +135,10 @@ VVP ?= vvp
 # strobe.
 GATE_TESTS ?= irq:1 live_reads:127
 
-.PHONY: gate gate-netlist gate-smoke gate-tests gate-reset
+.PHONY: gate gate-netlist gate-cells gate-smoke gate-tests gate-reset
 gate:
 	status=0; \
+	$(MAKE) --no-print-directory gate-cells || status=1; \
 	$(MAKE) --no-print-directory gate-smoke || status=1; \
 	$(MAKE) --no-print-directory gate-tests || status=1; \
 	$(MAKE) --no-print-directory gate-reset || status=1; \
@@ -142,6 +148,33 @@ gate-netlist:
 	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)," \
 	  "run make synth TT_SIZE=reduced BUILD=$(BUILD) first"; exit 1; }
 	@test -n "$(ASAP7_CELL_MODELS)" || { echo "gate: no cell models in $(FLOW_HOME)"; exit 1; }
+	@test -n "$(ASAP7_SEQ_MODELS)" || { echo "gate: no sequential cell models in" \
+	  "$(FLOW_HOME)"; exit 1; }
+
+# The flop models of dv/gate must cover exactly the sequential cells of the netlist, and are run
+# against the flow's models in Icarus. Their copy is renamed so that both can be loaded.
+GATE_CELL_CYCLES ?= 100000
+gate-cells: gate-netlist
+	mkdir -p $(GATE_DIR)/cells
+	sed -n 's/^module \([A-Za-z0-9_]*\) .*/\1/p' $(ASAP7_SEQ_MODELS) | sort -u \
+	  > $(GATE_DIR)/cells/library.txt
+	grep -oE '^ *[A-Za-z0-9_]+_ASAP7_75t_R ' $(GATE_NETLIST) | tr -d ' ' | sort -u \
+	  | comm -12 - $(GATE_DIR)/cells/library.txt > $(GATE_DIR)/cells/netlist.txt
+	sed -n 's/^module \([A-Za-z0-9_]*\) .*/\1/p' $(TT_ROOT)/dv/gate/tt_gate_cells.v | sort -u \
+	  > $(GATE_DIR)/cells/models.txt
+	@echo "FIGURE sequential cell types in the netlist:" $$(cat $(GATE_DIR)/cells/netlist.txt)
+	@cmp -s $(GATE_DIR)/cells/netlist.txt $(GATE_DIR)/cells/models.txt || { echo "FAIL gate cells:" \
+	  "dv/gate/tt_gate_cells.v models" $$(cat $(GATE_DIR)/cells/models.txt); exit 1; }
+	sed 's/^module \([A-Za-z0-9_]*_ASAP7_75t_R\) /module \1_model /' \
+	  $(TT_ROOT)/dv/gate/tt_gate_cells.v > $(GATE_DIR)/cells/tt_gate_cells_model.v
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/cells/tt_gate_cells.vvp -s tt_gate_cells_tb \
+	  $(TT_ROOT)/dv/gate/tt_gate_cells_tb.sv $(GATE_DIR)/cells/tt_gate_cells_model.v \
+	  $(ASAP7_SEQ_MODELS) \
+	  > $(GATE_DIR)/cells/build.log 2>&1 || { tail -20 $(GATE_DIR)/cells/build.log; exit 1; }
+	cd $(GATE_DIR)/cells && $(VVP) -n tt_gate_cells.vvp +CYCLES=$(GATE_CELL_CYCLES) \
+	  +SEED=$(GATE_SEED) > cells.log 2>&1; \
+	  code=$$?; grep -E '^(FIGURE|PASS|FAIL|MISMATCH)' cells.log; \
+	  test $$code -eq 0 && grep -q '^PASS gate cells' cells.log
 
 # The testbench binds the formal property files into tt_token and tt_cmd_resp, which the
 # netlist no longer holds, so the netlist build leaves them out.
@@ -157,7 +190,7 @@ gate-smoke: gate-netlist
 	  -MAKEFLAGS "-j 2 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" $(GATE_DEFINES) \
 	  +incdir+$(TT_ROOT)/rtl +incdir+$(TT_ROOT)/dv/tb $(TT_ROOT)/rtl/tt_pkg.sv \
 	  $(TT_ROOT)/dv/tb/tt_tb.vlt $(TT_ROOT)/dv/tb/tt_tb_pkg.sv $(TT_ROOT)/dv/tb/tt_tb.sv \
-	  $(GATE_NETLIST) $(GATE_MODELS) $(TT_ROOT)/dv/tb/tt_tb_errors.cpp \
+	  $(GATE_NETLIST) $(GATE_VERILATOR_MODELS) $(TT_ROOT)/dv/tb/tt_tb_errors.cpp \
 	  $(TT_ROOT)/dv/model/tt_model.c -CFLAGS -I$(TT_ROOT)/dv/model \
 	  > $(GATE_DIR)/smoke/build.log 2>&1 || { tail -20 $(GATE_DIR)/smoke/build.log; exit 1; }
 	cd $(GATE_DIR)/smoke && ./Vtt_tb +TEST=smoke +SEED=$(GATE_SEED) +verilator+rand+reset+2 \

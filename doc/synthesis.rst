@@ -569,7 +569,7 @@ Gate-level checks
 ``BUILD`` (``results/asap7/tattler_tcu/reduced/1_2_yosys.v``, 4 channels, 16 classes, 256 tokens,
 alignment depth 4). The cells are the RVT Verilog models of the ASAP7 platform in the flow and
 its ``empty.v`` for the physical-only cells, and the RAM macros are the models in ``dv/macros``.
-Both checks fail when the netlist or the cell models are missing. They are outside CI.
+Every check fails when the netlist or the cell models are missing. They are outside CI.
 
 ``gate-smoke`` builds the top-level testbench with Verilator against the netlist instead of the
 RTL, with the defines of the small build, and runs the ``smoke`` test against the C reference
@@ -592,40 +592,134 @@ word starts at X. The clock and the crossing strobe run from time zero, ``rst_ni
 Neither simulation has timing. Verilator ignores the specify blocks of the cell models and Icarus
 runs without ``-gspecify``, so both are zero-delay functional runs of the netlist.
 
-``make gate`` ran end to end, with the options above, on the netlist of ``make synth
-TT_SIZE=reduced`` of commit 7c83cc5 (132,813 standard cells, 22 macros). Its RTL differs from
-that of commit d1f7392 in one line of ``tt_regs``, which now reads ``STATUS`` bit 0 as one from the
-cycle after the locking strobe. The run shared the machine with two layout runs and other
-simulations (load average 13 to 18 on 8 cores), so its run times are those of a loaded machine.
+``gate-tests`` runs further tests of the top-level testbench on the simulator that
+``gate-smoke`` built, one after another, with the options of the smoke test and a log of its own
+for each in ``gate/tests``. ``GATE_TESTS`` lists them as test and seed. By default it holds ``irq``
+seed 1 and ``live_reads`` seed 127, which ``make test`` also runs on the small build. ``irq``
+raises every sticky bit of ``IRQ_STATUS`` except the hot and stuck bits, each in a fault case of
+its own, and takes ``irq_o`` through ``IRQ_ENABLE`` and W1C. The first APB access of ``live_reads``
+seed 127 is a ``STATUS`` read in the cycle after the locking strobe, and the test then reads every
+live register at random cycles. A test passes only when the simulator exits with code 0 and
+prints its own ``PASS`` line. The check fails when ``GATE_TESTS`` is empty or when the simulator
+is missing or older than the netlist.
 
-==============  =========  =======================================================================
-Check           Run time   Result
-==============  =========  =======================================================================
-``gate-smoke``  33.1 min   passes (seed 1): 2,694 command slots and 323 records compared with the
-                           model, 352 of 354 APB reads predicted (53 of them live values) and the
-                           other 2 checked for ``pslverr_o``, ``irq_o`` compared in 24,289 cycles,
-                           no error
-``gate-reset``  2.6 min    passes: 600 cycles checked after the release, none with an X or Z on
-                           the nine outputs
-==============  =========  =======================================================================
+Flop cell models
+~~~~~~~~~~~~~~~~
 
-The smoke build took 11.3 minutes of Verilator translation into 232 MB of C++ (231 files) and
-9.5 minutes of compilation at ``-O0`` with 2 jobs. The smoke test then simulated 67 µs (2,698
-crossings) in 11.9 minutes. The ``gate-reset`` build took 0.3 minutes and its simulation
-2.3 minutes.
+The netlist holds two sequential cell types, ``DFFASRHQNx1_ASAP7_75t_R`` (14,202 instances) and
+``DFFHQx4_ASAP7_75t_R`` (10,010), and no latch, scan flop or clock gate. The flow's models of
+both are built from user-defined primitives, whose outputs Verilator updates in the same
+evaluation as the clock edge. A flop can then take the value that another flop receives at the
+same edge, so a two-flop path acts as one. In a run on this netlist with those models,
+``live_reads`` seed 127 read ``ALLOCATED_COUNT`` (0x400c) in crossing 27 phase 2 as 256 where
+the model expected 1, because the read found a copy register one cycle early.
 
-The smoke test never raises ``irq_o`` (it is low in every compared cycle) and reads
-``IRQ_STATUS`` once. The sticky fault bits and the interrupt of ``tt_regs`` are therefore checked
-at gate level only in their cleared state. The test also waits for the lock before its first APB
-access, and its 49 ``STATUS`` reads all find the block locked. The changed bit 0 differs from the
-earlier RTL only before the lock, so this run does not exercise it.
+For Verilator, ``gate-smoke`` therefore takes these two cells from ``dv/gate/tt_gate_cells.v``
+in place of the flow's sequential cell file, and keeps the flow's models of the combinational
+cells. The replacements have the same module names and ports and update their state with
+nonblocking assignments. In ``DFFASRHQNx1_ASAP7_75t_R``, as in the flow's model, set (``SETN``
+low) wins over reset (``RESETN`` low), and releasing set while reset is still low resets the
+cell. Icarus in ``gate-reset`` keeps the flow's models.
 
-Earlier runs on the netlists of commit d1f7392 (132,485 standard cells), commit 8941975
-(133,671 standard cells) and commit 56e8f11 (168,159 standard cells) passed both checks as well,
-the first two with the same smoke figures. On d1f7392 the checks took 43.6 and 2.8 minutes, with
-13.1 minutes of translation into 227 MB of C++ and 17.2 minutes of compilation. The smoke test of
+``gate-cells`` checks the replacements against the flow's models:
+
+* It lists the cells of the flow's sequential file that the netlist instantiates, and fails
+  unless ``tt_gate_cells.v`` models exactly those.
+* It runs ``dv/gate/tt_gate_cells_tb.sv`` in Icarus, which drives a renamed copy of each model
+  and the flow's cell side by side from the same random inputs for 100,000 clock cycles (seed
+  ``GATE_SEED``). ``D`` changes in the step of the rising edge, as a flop would drive it, 10 ps
+  before and after the edge, and at random. ``SETN`` and ``RESETN`` are asserted and released
+  between edges and in the step of the edge, and their pulses overlap.
+* The outputs are compared 1 ps after every 10 ps step, and so after every clock edge and every
+  set or reset event. The check fails on any difference, X included, and on an X after the first
+  reset (``DFFASRHQNx1``) or the first clock edge (``DFFHQx4``). Both start from X.
+
+Set and reset are never released in the same step, because the flow's model then follows the
+order in which the simulator takes the two events. Every ``DFFASRHQNx1`` of the netlist has one
+of the two pins tied high by a ``TIEHIx1`` cell (``SETN`` on 13,633 instances, ``RESETN`` on 569),
+so this case cannot occur in it. The cells have no enable pin.
+
+To show that ``gate-cells`` can fail, two copies of the models with deliberate test bugs were run
+for 5,000 cycles each. A ``DFFASRHQNx1`` that ignores the release of set while reset is low gave
+1,527 mismatches, and a ``DFFHQx4`` clocked on the falling edge gave 248,300. Both printed
+``FAIL gate cells``. The copies are not kept in the repository.
+
+Results
+~~~~~~~
+
+``make gate`` ran end to end on the netlist of ``make synth TT_SIZE=reduced`` of commit 00b3dd1
+(132,813 standard cells, 22 macros). Its RTL and synthesis setup are those of commit 7c83cc5, and
+the later RTL changes (the parameter range checks of ``tattler_tcu`` and the Verilator start
+values of ``tt_ram_sp``) do not reach synthesis. The run shared the machine with two layout runs
+(load average 9 to 10 on 8 cores).
+
+=========================================  =========  ==========================================
+Check                                      Run time   Result
+=========================================  =========  ==========================================
+``gate-cells``                             4.8 min    passes (seed 1): 10,000,003 compares
+                                                      (200,000 after a clock edge, 41,979 after a
+                                                      set or reset event), no mismatch and no X
+                                                      after the first reset or clock
+``gate-smoke``                             7.9 min    passes (seed 1): 2,694 command slots and 323
+                                                      records compared with the model, 352 of 354
+                                                      APB reads predicted (53 of them live
+                                                      values), ``irq_o`` compared in 24,289
+                                                      cycles, no error
+``gate-tests`` ``irq`` seed 1              18 s       passes: 18 fault cases, ``IRQ_STATUS`` bits
+                                                      0x7f9f set, held against W1C of other bits
+                                                      and cleared by W1C, ``irq_o`` compared in
+                                                      43,516 cycles and high in 479, 3,645 of
+                                                      3,645 APB reads predicted
+``gate-tests`` ``live_reads`` seed 127     12 s       passes: 2,173 of 2,173 APB reads predicted
+                                                      (1,981 of them live values), ``STATUS``
+                                                      locked bit set in 870 reads, ``irq_o``
+                                                      compared in 31,646 cycles and high in
+                                                      17,306
+``gate-reset``                             2.0 min    passes: 600 cycles checked after the
+                                                      release, none with an X or Z on the nine
+                                                      outputs
+=========================================  =========  ==========================================
+
+The smoke build took 5.4 minutes of Verilator translation into 77 MB of C++ (99 files) and 2.4
+minutes of compilation at ``-O0`` with 2 jobs, and the smoke test then simulated 2,698 crossings
+in 9 seconds. With the flow's flop models, an earlier build on the same netlist gave 232 MB of
+C++ in 21.3 minutes, and the smoke test took 21.6 minutes and ``irq`` 24.8 minutes. The
+``gate-reset`` build took 0.3 minutes and its simulation 1.7 minutes, and the whole of ``make
+gate`` took 15.1 minutes.
+
+An earlier run of the same target on the same netlist, without ``gate-cells``, gave the same
+figures for every check (``gate-smoke``, ``irq`` and ``live_reads`` passed in 23, 33 and 36
+seconds of simulation), and ``make gate-cells`` alone gave the figures above in 5.4 minutes.
+
+To show that the added runs can fail, we applied the deliberate test bugs below to copies of the C
+reference model outside the repository. Each copy was compiled with the flags of the build and
+linked with the unchanged objects of ``gate-smoke`` (built with the flow's flop models), and each test ran with the options of
+``gate-tests`` on the netlist of commit 00b3dd1. The unchanged model linked the same way gives a
+binary identical to that of ``gate-smoke``.
+
+==========================  ===============================================  ==========================================
+Test                        Deliberate test bug in the model                 Result on the netlist
+==========================  ===============================================  ==========================================
+``live_reads`` seed 127     ``STATUS`` bit 0 expected zero in the cycle      fails at its first read (crossing -1,
+                            after the locking strobe                         phase 1): ``STATUS`` reads 00000001 where
+                                                                             00000000 is expected. ``make gate-tests``
+                                                                             with this simulator fails
+``irq`` seed 1              ``irq_o`` expected low while the timing bit is   fails in crossing 2,538, phase 3:
+                            the only bit set and enabled                     ``irq_o is 1, the model expects 0``
+==========================  ===============================================  ==========================================
+
+On the RTL of the small build, the first bug fails seed 127 of ``live_reads`` and neither seed 1
+nor seed 2, so the gate list holds seed 127.
+
+Earlier runs on the netlists of commit 7c83cc5 (132,813 standard cells), commit d1f7392 (132,485
+standard cells), commit 8941975 (133,671 standard cells) and commit 56e8f11 (168,159 standard
+cells) passed ``gate-smoke`` and ``gate-reset`` with the flow's flop models, the first three with
+the same smoke figures. On 7c83cc5 the two checks took 33.1 and 2.6 minutes. The smoke test of
 56e8f11 took 16.5 minutes of simulation against 0.2 s for the RTL, after about 25 minutes of
 translation into 290 MB of C++ and 35 minutes of compilation at ``-O0``.
+
+The RTL of ``tt_class`` changed after the netlist of these runs (commit c5f47ba, lane RAMs shared
+at small class counts), so ``make gate`` has not yet run on a netlist of the present RTL.
 
 To show that ``gate-reset`` can fail, a copy of its testbench that never asserts ``rst_ni`` was
 run on the netlist of commit d1f7392. All nine outputs were X in every one of the 600 cycles it

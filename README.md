@@ -124,7 +124,7 @@ Each figure names the make target that measured it. The targets are the requirem
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,915 cells, 43 RAM macros, worst setup slack +1,019.4 ps (commit 0824b44) | `make synth` |
 | Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_prescale`, `tt_lumi` and `tt_regs` (present flow and RTL): pass, 38,047, 24,361 and 15,800 cells, 0 DRC violations, setup +535.3, +920.4 and +768.3 ps at WC, hold +17.9, +15.2 and +18.8 ps at BC; `tt_cmd` and `tt_history` (earlier flow): routed, 0 DRC violations, setup +848.2 and +729.3 ps at WC, hold -10.3 and -18.1 ps at BC, so `make pnr` fails for both; `tt_class` stopped in global route (104 overflows); `tt_link_rx` and `tt_token` not laid out (see known issues) | `make pnr` |
-| Netlist of the reduced block | `smoke` passes against the model (2,694 slots, 323 records, 352 of 354 reads predicted), and every control output is known in the 600 cycles after reset from X (netlist of commit 7c83cc5, 132,813 cells, 22 macros) | `make gate` |
+| Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit 00b3dd1, 132,813 cells, 22 macros, before the `tt_class` change of c5f47ba) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
 are tested at their ends by the small, narrow and wide builds of `make test`. The synthesis and
@@ -152,10 +152,12 @@ plan in ["Verification"](doc/verification.rst) and the coverage in
   next thing to try.
 - `tt_link_rx` and `tt_token` have no finished layout. Their runs with the earlier flow were
   stopped in detailed route to free the two layout slots for the flow above.
-- The netlist smoke test of `make gate` never raises `irq_o` and reads `IRQ_STATUS` once, so the
-  sticky fault bits and the interrupt are checked at gate level only in their cleared state. It
-  makes no APB access before the lock, so `STATUS` bit 0 in the cycle after the locking strobe is
-  not checked at gate level either.
+- `make gate` has not run on a netlist of the present RTL: its last run used the netlist of
+  commit 00b3dd1, before `tt_class` moved to shared lane RAMs (c5f47ba). At gate level the hot and
+  stuck bits of `IRQ_STATUS` are checked only while clear, because only `rates` raises them. The
+  Verilator runs use behavioural models of the two flop cells in place of the flow's, which let a
+  flop take another flop's new value at the same edge in Verilator 5.052. `gate-cells` checks them
+  against the flow's models in Icarus.
 - `make ci` took 51 minutes in the CI run of commit 7c83cc5, above its 30-minute aim. The
   machine was also running two layouts, a netlist synthesis and a gate-level build (load average
   13 to 18 on 8 cores), and `make test` alone took 27 minutes of it. The stages now run side by
