@@ -40,6 +40,8 @@ File                          Content
                               luminosity bin past 2^32
 ``tt_tb_tests_requests.svh``  requests set 2^31 - 1 crossings ahead and late requests 2^31 and more
                               ahead
+``tt_tb_tests_rows.svh``      class rows never written since reset, before and after a swap and a
+                              block reset
 ``tt_tb_errors.cpp``          simulator error count, so an assertion failure ends with a verdict
 ``tt_tb.vlt``                 width waivers for testbench arithmetic
 ============================  ====================================================================
@@ -327,6 +329,14 @@ Test                 Stimulus and what it measures
                      must be raised in the next crossing as late, with ``IRQ_STATUS`` bit 1 and
                      ``LATE_REQUESTS`` stepping. The testbench's request tracker failed this test
                      before it compared crossings in 32-bit serial arithmetic
+``blank_rows``       every class row read back with ``ROW_READ`` after power-up and again after a
+                     swap, each time with the staging row filled with other values first. Then rows
+                     written once and swapped, written, swapped and written again, and written into
+                     the shadow bank only, and a reset of the block, after which every row must read
+                     as zero before and after the next swap. With every action entry set to
+                     Initiate and factor 1, no slot may Initiate after the reset. ``INPUT_COUNT`` of
+                     every class that was never active with a written row must equal the running
+                     crossings before the snapshot, and its ``RAW`` must be zero
 ===================  ===============================================================================
 
 The ``tt_token`` unit test ``age_wrap`` drives the crossing number across the wrap of the 16-bit
@@ -431,7 +441,8 @@ To show that the new checks can fail, we applied the deliberate test bugs below
 to a copy of the testbench (never to the testbench in the repository), built the small variant
 and ran each affected test with ``+MAX_ERRORS=100000``. Every one was reported. The copies are
 not kept in the repository, so these runs cannot be repeated from it. The rows marked
-"model" were applied to a copy of the C model instead. The last eight rows were applied together
+"model" were applied to a copy of the C model instead, and the rows marked "RTL" to a copy of
+``tt_class``, run on the default and small builds. The last eight rows were applied together
 to one copy, and the test named in each row reported its bug with the message of its own check.
 
 =====================================================  ===============================================
@@ -449,6 +460,8 @@ records of crossing ``s`` counted in its snapshot      ``ACCEPTED[k]`` against t
 old ``AGE_LIMIT`` case expecting a stale token         ``STALE`` in the ``AGE_LIMIT`` case
 hot bits of channel 3 expected as ``2'b10``            ``HOT[1]`` after the ``NOFIRE`` swap
 response bound ``a+3+3k``                              response bound
+RTL: ``ROW_READ`` of a blank row loads the RAM row     ``blank_rows``, model comparison and zero row
+RTL: ``match_blank_i`` of every lane tied low          ``blank_rows``, ``INPUT_COUNT`` and Ignore slots
 model: ``XNUM`` before crossing 0 expected as 1        ``xnum_start``, model comparison
 ``XID`` before crossing 0 expected as 1                ``xnum_start``, zero before crossing 0
 locked bit expected one cycle late                     ``xnum_start``, exact ``STATUS`` bits

@@ -65,6 +65,7 @@ TESTS = [
     ("xnum_start", ["default", "small"], [1], 300),
     ("status_edges", ["default", "small"], [1], 400),
     ("lumi_wide", ["default", "small"], [1], 900),
+    ("blank_rows", ["default", "small"], [1], 300),
 ]
 
 LONG_TESTS = [

@@ -144,6 +144,7 @@ module tt_tb;
   `include "tt_tb_tests_release.svh"
   `include "tt_tb_tests_requests.svh"
   `include "tt_tb_tests_closure.svh"
+  `include "tt_tb_tests_rows.svh"
 
   // ERRORS AND END OF TEST
   function automatic void fail(string message);
