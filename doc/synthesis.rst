@@ -421,9 +421,29 @@ Completed runs (``make pnr``):
      - 0
      - 0
      - 34.0
+   * - ``tt_cmd``
+     - 00b3dd1
+     - 17,951
+     - 2
+     - 7,115 / 7,487
+     - 918.4, 0
+     - 4.3, 0
+     - 0
+     - 0
+     - 46.3
+   * - ``tt_token``
+     - 00b3dd1
+     - 35,514
+     - 1
+     - 10,555 / 11,006
+     - 450.3, 0
+     - -5.0, -5.5
+     - 0
+     - 0
+     - 156.9
 
-``tt_prescale``, ``tt_lumi`` and ``tt_regs`` pass ``make pnr``. They ran with the port reference
-and hold repair of ``syn/cts_repair.tcl``. In ``tt_regs`` (present RTL) the ports count from a
+``tt_prescale``, ``tt_lumi``, ``tt_regs`` and ``tt_cmd`` pass ``make pnr``. They ran with the port
+reference and hold repair of ``syn/cts_repair.tcl``, and so did the last ``tt_token`` run. In ``tt_regs`` (present RTL) the ports count from a
 register at 112.8 ps at BC, 1,621 hold endpoints took 3,777 buffers after clock-tree synthesis
 and 4 more after global route, and detailed route took the worst hold slack at BC from 25.0 to
 18.8 ps, with hold at WC 57.4 ps. In ``tt_lumi`` the ports count from a register at 263.1 ps at
@@ -437,6 +457,26 @@ repair after global route added 9 more. Detailed route with the extracted parasi
 the worst hold slack at BC from 25.0 to 17.9 ps. Hold at WC is 59.7 ps and setup at BC
 1,265.5 ps. The hold buffers take the unit from 25,891 cells after the synthesis step of its layout run to 38,047, close to
 the limit of 40,000.
+
+In ``tt_cmd`` (present RTL) the ports count from a register at 144.4 ps at BC, 2,025 hold
+endpoints took 6,275 buffers after clock-tree synthesis and 12 more after global route, and
+detailed route took the worst hold slack at BC from 25.0 to 4.3 ps, with hold at WC 45.4 ps and
+setup at BC 1,029.6 ps.
+
+``tt_token`` (present RTL) misses hold at BC by 5.0 ps on one path and passes every other check.
+Its ports count from a register at 199.0 ps at BC, 4,598 hold endpoints took 9,876 buffers after
+clock-tree synthesis and 39 endpoints took 65 more after global route, which left the worst hold
+slack at BC at 25.0 ps. Detailed route then took it to -5.0 ps on the path from bit 2 of the
+initialisation address counter into ``addr_in[2]`` of the state RAM macro (``fakeram_256x64``,
+hold time 50 ps), whose clock pin the tree reaches 20.8 ps after the counter's. Hold at WC is
+46.1 ps and setup at BC 816.2 ps. The unit has 23,669 cells in the block run of ``make synth
+TT_SIZE=reduced`` and 35,514 after layout.
+
+Detailed route took 20.7 ps (``tt_cmd``) and 30.0 ps (``tt_token``) of the 25 ps margin, against
+6.2 to 9.8 ps in the three earlier runs, so the margin that the repair after global route keeps
+is not enough for paths into the RAM macros. A repair of hold on the extracted parasitics of the
+routed layout, followed by an incremental route of the changed nets, or a larger margin on the
+paths into the macros, are the next things to try for ``tt_token``.
 
 The first three runs in the table (``tt_cmd``, the earlier ``tt_regs`` run and ``tt_history``)
 ran with the earlier flow, which timed the ports against the
@@ -561,6 +601,12 @@ Runs stopped by us in detailed route, to give their slot to the runs above (RTL 
 d1f7392, flow without the port reference): ``tt_link_rx`` and ``tt_token``. After the repair of
 global route they had no setup violation and 7 and 1 hold endpoints left, repaired with as many
 buffers.
+
+A run of ``tt_link_rx`` with the present flow and RTL (commit 00b3dd1) was stopped by the
+machine's out-of-memory killer after 63 minutes of detailed route, when it held 9.7 GB beside a
+second layout at the same size and the builds of other work. It had passed clock-tree synthesis
+(3,931 hold endpoints, 3,702 buffers) and global route. It does not count as an attempt, and the
+unit was started again.
 
 Gate-level checks
 -----------------

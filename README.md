@@ -123,7 +123,7 @@ Each figure names the make target that measured it. The targets are the requirem
 | Mutants | 30 in the table (M04 and M23 left it with their lines, and M31 and M32 were drawn for them). 28 killed and 1 waived (M22). M19 is counted as equivalent from its resolution, proved with eqy by `scripts/mutants.py prove M19`, which `make mutants` does not rerun | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,915 cells, 43 RAM macros, worst setup slack +1,019.4 ps (commit 0824b44) | `make synth` |
-| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_prescale`, `tt_lumi` and `tt_regs` (present flow and RTL): pass, 38,047, 24,361 and 15,800 cells, 0 DRC violations, setup +535.3, +920.4 and +768.3 ps at WC, hold +17.9, +15.2 and +18.8 ps at BC; `tt_cmd` and `tt_history` (earlier flow): routed, 0 DRC violations, setup +848.2 and +729.3 ps at WC, hold -10.3 and -18.1 ps at BC, so `make pnr` fails for both; `tt_class` stopped in global route (104 overflows); `tt_link_rx` and `tt_token` not laid out (see known issues) | `make pnr` |
+| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_prescale`, `tt_lumi`, `tt_regs` and `tt_cmd` pass with 38,047, 24,361, 15,800 and 17,951 cells, 0 DRC violations, setup +535.3, +920.4, +768.3 and +918.4 ps at WC and hold +17.9, +15.2, +18.8 and +4.3 ps at BC. `tt_token` routes with 0 DRC violations and setup +450.3 ps at WC but misses hold at BC by 5.0 ps (35,514 cells). `tt_history` (earlier flow) misses hold at BC by 18.1 ps. `tt_class` (earlier RTL) stopped in global route. `tt_link_rx` has no finished run (see known issues) | `make pnr` |
 | Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit 00b3dd1, 132,813 cells, 22 macros, before the `tt_class` change of c5f47ba) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
@@ -134,24 +134,25 @@ plan in ["Verification"](doc/verification.rst) and the coverage in
 
 ## Known issues
 
-- Layout: `make pnr` has passed for `tt_prescale`, `tt_lumi` and `tt_regs`. `tt_cmd` (RTL of
-  commit 3bca0f7) and `tt_history` route cleanly and meet setup, but miss hold at BC by 10.3 and
-  18.1 ps once the routed parasitics are extracted. Those runs timed the ports against a virtual
-  clock 150 ps after `clk_i`, and a second attempt at `tt_cmd` with a 20 ps hold margin stopped
-  in clock-tree synthesis at the flow's limit of hold buffers.
-- The flow now times the ports from a register of the unit's own clock tree after clock-tree
-  synthesis and pads hold to 25 ps with no buffer limit ("Synthesis and timing", section "Clock tree
-  and hold repair"). In its three finished runs, detailed route took 7.1 ps (`tt_prescale`), 9.8 ps (`tt_lumi`)
-  and 6.2 ps (`tt_regs`) of the margin. `tt_cmd` and `tt_history` have not been laid out with it. The margin
+- Layout: `make pnr` has passed for `tt_prescale`, `tt_lumi`, `tt_regs` and `tt_cmd`.
+  `tt_token` routes with no DRC violation and meets setup, but misses hold at BC by 5.0 ps on one
+  path into its state RAM macro, after detailed route took 30.0 ps of the 25 ps hold margin
+  ("Synthesis and timing", section "Layout results"). This is its first finished run.
+  `tt_history` misses hold at BC by 18.1 ps in its only finished run, made with the earlier
+  flow. `tt_link_rx` has no finished run: one with the present flow was stopped by the
+  out-of-memory killer in detailed route and one with the earlier flow was stopped by us.
+- The flow times the ports from a register of the unit's own clock tree after clock-tree
+  synthesis and pads hold to 25 ps with no buffer limit ("Synthesis and timing", section "Clock
+  tree and hold repair"). Detailed route took 6.2 to 9.8 ps of that margin in `tt_regs`,
+  `tt_lumi` and `tt_prescale`, but 20.7 ps in `tt_cmd` and 30.0 ps in `tt_token`. The margin
   costs cells: `tt_prescale` grew from 25,891 to 38,047 cells with 11,960 hold buffers, close to
-  the 40,000-cell limit, and `tt_class` took 4,994.
-- `tt_class` (16,496 cells before layout) has failed in three runs: twice in clock-tree synthesis
-  at the flow's buffer limit, and once, with the flow above, in global route with 104 overflows
-  (where they lie was not examined). Its ten RAM macros hang on a clock net of their own, whose
-  pins arrive up to 173 ps after its registers at BC. Fewer macros for the class lanes are the
-  next thing to try.
-- `tt_link_rx` and `tt_token` have no finished layout. Their runs with the earlier flow were
-  stopped in detailed route to free the two layout slots for the flow above.
+  the 40,000-cell limit, and `tt_token` from 23,669 to 35,514.
+- `tt_class` failed in three runs of its earlier RTL (16,496 cells, 10 macros): twice in
+  clock-tree synthesis at the flow's buffer limit, and once, with the present flow, in global
+  route with 104 overflows, which lay in two 4 µm channels between macro pin edges. Its RTL now
+  shares the lane RAMs and keeps the glitch counts and snapshots in one RAM (12,601 cells and 3
+  macros in `make synth SYNTH_TOP=tt_class TT_SIZE=reduced`), with a wider macro halo. That RTL
+  has not been laid out.
 - `make gate` has not run on a netlist of the present RTL: its last run used the netlist of
   commit 00b3dd1, before `tt_class` moved to shared lane RAMs (c5f47ba). At gate level the hot and
   stuck bits of `IRQ_STATUS` are checked only while clear, because only `rates` raises them. The
