@@ -198,9 +198,28 @@ combinational path from ``bus_req_i`` to ``bus_rsp_o`` through 14 cells, which h
 1,128 ps between the two port budgets. In the block this path runs between ``tt_regs`` and
 ``tt_token``.
 
-The whole block at the reduced size has 132,813 standard cells and 22 macros (``make synth
-TT_SIZE=reduced``, commit 7c83cc5). The design review (fault R9) expected 60,000 to 70,000 cells
-there.
+The whole block at the reduced size has 127,638 standard cells and 15 macros (``make synth
+TT_SIZE=reduced``, commit 85d2712), with worst slacks of +1,030.5 ps for setup at WC and
+-48.0 ps for hold at BC before placement. Before ``tt_class`` moved to shared lane RAMs (commit
+7c83cc5) it had 132,813 cells and 22 macros. The design review (fault R9) expected 60,000 to
+70,000 cells there.
+
+===============  ==============  ======  ===========  ==================
+Unit             Standard cells  Macros  Setup WC     Register-to-
+                                         (ps)         register WC (ps)
+===============  ==============  ======  ===========  ==================
+``tt_regs``      9,065           0       1,670.9      1,707.9
+``tt_link_rx``   23,058          0       1,709.0      1,709.0
+``tt_class``     12,772          3       1,513.0      1,843.0
+``tt_prescale``  25,475          0       1,769.1      1,769.1
+``tt_cmd``       9,223           2       1,587.1      1,769.3
+``tt_token``     23,669          1       1,416.3      1,735.4
+``tt_history``   11,249          1       1,246.8      1,705.3
+``tt_lumi``      13,108          8       1,859.3      1,859.3
+===============  ==============  ======  ===========  ==================
+
+These are the units inside the block run, where the ports of a unit are internal nets, so their
+setup figures are not those of the unit runs above.
 
 Layout flow
 -----------
@@ -247,7 +266,7 @@ a missing or stale ``6_tt_sta.txt``.
 Before the first layout run, ``syn/pnr_sta.tcl`` was run once on the synthesized block netlist in
 place of ``6_final.odb`` and without parasitics, to check its commands. It counted 168,159
 standard cells and 12 macros, as ``make synth TT_SIZE=reduced`` did for that netlist. The present
-reduced block has 132,813 cells and 22 macros. Every failure condition of ``syn/report_pnr.py``
+reduced block has 127,638 cells and 15 macros. Every failure condition of ``syn/report_pnr.py``
 above was exercised once on a hand-made report folder, which is not kept in the repository.
 
 Clock tree and hold repair
@@ -764,8 +783,13 @@ the same smoke figures. On 7c83cc5 the two checks took 33.1 and 2.6 minutes. The
 56e8f11 took 16.5 minutes of simulation against 0.2 s for the RTL, after about 25 minutes of
 translation into 290 MB of C++ and 35 minutes of compilation at ``-O0``.
 
-The RTL of ``tt_class`` changed after the netlist of these runs (commit c5f47ba, lane RAMs shared
-at small class counts), so ``make gate`` has not yet run on a netlist of the present RTL.
+``make gate`` ran again on the netlist of commit 85d2712, after ``tt_class`` moved to shared lane
+RAMs (127,638 standard cells, 15 macros, ``make synth TT_SIZE=reduced`` in 8 minutes). Every check
+passed with the figures of the table above: the same two flop types in ``gate-cells``, 2,694
+slots, 323 records and 352 of 354 reads in ``gate-smoke``, 3,645 of 3,645 reads in ``irq``,
+2,173 of 2,173 in ``live_reads`` and 600 cycles with no unknown control output in ``gate-reset``.
+The whole of ``make gate`` took 17 minutes beside two layout runs. The later commits change
+tests and documents only.
 
 To show that ``gate-reset`` can fail, a copy of its testbench that never asserts ``rst_ni`` was
 run on the netlist of commit d1f7392. All nine outputs were X in every one of the 600 cycles it

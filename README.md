@@ -99,7 +99,7 @@ These targets run outside CI:
 | `make test-long` | the 10^6-crossing token test | commit 7c83cc5 |
 | `make model` | the Murphi model (Rumur) | commit d1f7392 (the model has no RTL in it) |
 | `make model-faults` | three copies of the Murphi model with deliberate test bugs, each of which must give a counterexample | commit c1a45ee (3 of 3 caught) |
-| `make synth` | synthesis and timing of the whole block | commit 0824b44 (default size), 7c83cc5 (reduced size) |
+| `make synth` | synthesis and timing of the whole block | commit 0824b44 (default size), 85d2712 (reduced size) |
 | `make pnr` | layout of each unit at the reduced size | see the results below |
 | `make gate` | the reduced netlist against the model in Verilator, and from X in Icarus | see the results below |
 
@@ -124,7 +124,7 @@ Each figure names the make target that measured it. The targets are the requirem
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,915 cells, 43 RAM macros, worst setup slack +1,019.4 ps (commit 0824b44) | `make synth` |
 | Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_prescale`, `tt_lumi`, `tt_regs` and `tt_cmd` pass with 38,047, 24,361, 15,800 and 17,951 cells, 0 DRC violations, setup +535.3, +920.4, +768.3 and +918.4 ps at WC and hold +17.9, +15.2, +18.8 and +4.3 ps at BC. `tt_token` routes with 0 DRC violations and setup +450.3 ps at WC but misses hold at BC by 5.0 ps (35,514 cells). `tt_history` (earlier flow) misses hold at BC by 18.1 ps. `tt_class` (earlier RTL) stopped in global route. `tt_link_rx` has no finished run (see known issues) | `make pnr` |
-| Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit 00b3dd1, 132,813 cells, 22 macros, before the `tt_class` change of c5f47ba) | `make gate` |
+| Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit 85d2712, 127,638 cells, 15 macros, and with the same figures on that of 00b3dd1, before the `tt_class` change) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
 are tested at their ends by the small, narrow and wide builds of `make test`. The synthesis and
@@ -153,12 +153,10 @@ plan in ["Verification"](doc/verification.rst) and the coverage in
   shares the lane RAMs and keeps the glitch counts and snapshots in one RAM (12,601 cells and 3
   macros in `make synth SYNTH_TOP=tt_class TT_SIZE=reduced`), with a wider macro halo. That RTL
   has not been laid out.
-- `make gate` has not run on a netlist of the present RTL: its last run used the netlist of
-  commit 00b3dd1, before `tt_class` moved to shared lane RAMs (c5f47ba). At gate level the hot and
-  stuck bits of `IRQ_STATUS` are checked only while clear, because only `rates` raises them. The
-  Verilator runs use behavioural models of the two flop cells in place of the flow's, which let a
-  flop take another flop's new value at the same edge in Verilator 5.052. `gate-cells` checks them
-  against the flow's models in Icarus.
+- At gate level the hot and stuck bits of `IRQ_STATUS` are checked only while clear, because only
+  `rates` raises them. The Verilator runs of `make gate` use behavioural models of the two flop
+  cells in place of the flow's, which let a flop take another flop's new value at the same edge
+  in Verilator 5.052. `gate-cells` checks them against the flow's models in Icarus.
 - `make ci` took 51 minutes in the CI run of commit 7c83cc5, above its 30-minute aim. The
   machine was also running two layouts, a netlist synthesis and a gate-level build (load average
   13 to 18 on 8 cores), and `make test` alone took 27 minutes of it. The stages now run side by
@@ -188,7 +186,7 @@ plan in ["Verification"](doc/verification.rst) and the coverage in
   unreset slot arrays of `tt_link_channel` still start with one value per array. A word left out
   of an initialisation pass is caught only when its random value shows. A luminosity bin whose
   epoch bit differs from its table's reads as zero, so about half the seeds miss such a bin.
-- The block is larger than the design review expected (fault R9): 132,813 cells at the reduced
+- The block is larger than the design review expected (fault R9): 127,638 cells at the reduced
   size against an estimate of 60,000 to 70,000 (`make synth TT_SIZE=reduced`), and 266,915 at
   the default size (`make synth`). Most of them are in flop counters with snapshot copies and in
   the per-bit rate monitors.
