@@ -52,14 +52,14 @@ the entry can be removed. A name there that is no check fails the run.
 Results
 -------
 
-Measured by ``make coverage`` in the CI run of commit 7c83cc5 on 143 tests (85 top-level, 58
+Measured by ``make coverage`` in the CI run of commit 6ae0c4f on 153 tests (95 top-level, 58
 unit), all of which passed and were counted.
 
 =============  =======================================  =======
 Check          Result                                   Verdict
 =============  =======================================  =======
-line           100.0% (2,183 of 2,183 lines)            pass
-branch         99.7% (948 of 951 branches)              pass
+line           100.0% (2,208 of 2,208 lines)            pass
+branch         99.9% (960 of 961 branches)              pass
 cover points   30 of 30 hit                             pass
 =============  =======================================  =======
 
@@ -68,20 +68,11 @@ The exclusions took 116 lines and 60 branches out of the figures.
 Uncovered code
 --------------
 
-No line was missed. The summary lists three branch arms that no test reached (line numbers of
-commit 7c83cc5). The two of ``tt_regs`` are the zero that the specification gives ``XNUM`` and
-``XID`` before crossing 0, which no test of that run read. ``xnum_start``, added since, reads
-both in every cycle from the release of a reset to crossing 0, so the next run of ``make
-coverage`` is expected to count them.
-
-=================  ====================  ====================================================
-File               Branch lines          Arm
-=================  ====================  ====================================================
-``tt_regs``        698, 700              ``XNUM`` and ``XID`` read before crossing 0, driven
-                                         by ``xnum_start`` since this run
-``tt_token``       393                   state RAM schedule with no phase bit set and no
-                                         initialisation running, unreachable (below)
-=================  ====================  ====================================================
+No line was missed. The summary lists one branch arm that no test reached, line 393 of
+``tt_token``: the state RAM schedule with no phase bit set and no initialisation running. In the
+run of commit 7c83cc5 (99.7%, 948 of 951) two arms of ``tt_regs`` were missed as well, the zero
+that the specification gives ``XNUM`` and ``XID`` before crossing 0. ``xnum_start`` now reads both
+in every cycle from the release of a reset to crossing 0.
 
 The arm of ``tt_token`` is the fall-through of the state RAM schedule after the last phase. The
 phase bits come from ``tt_phase_copy``, a register that has exactly one bit set from the second

@@ -148,9 +148,9 @@ then builds the four variants of the top-level testbench and runs the list in
 ``dv/run_tests.py``. ``make test-long`` runs the 10^6-crossing token test. A single test runs
 as::
 
-    build/default/Vtt_tb +TEST=random +SEED=3
+    build/tb/default/Vtt_tb +TEST=random +SEED=3
 
-The first line of each log in ``build/<variant>/logs`` holds the full command of the run, with
+The first line of each log in ``build/tb/<variant>/logs`` holds the full command of the run, with
 the seed of its random initial state.
 
 with ``+MAX_ERRORS=n`` to continue past the first mismatch, ``+VERBOSE`` to print request writes
@@ -354,7 +354,7 @@ accesses checked, the cycles with two or more return sources waiting and the ``S
 Results
 -------
 
-``make test`` was run in the CI run of commit 7c83cc5 and passed its 58 unit tests and 85
+``make test`` was run in the CI run of commit 6ae0c4f and passed its 58 unit tests and 95
 top-level tests, every one from a random initial state. ``make test-long`` was run on commit
 7c83cc5 and passed in 352.7 s of simulation.
 
@@ -366,8 +366,8 @@ top-level tests, every one from a random initial state. ``make test-long`` was r
      - Figure
      - Make target
    * - command word 27 cycles after its aligned input, in every crossing
-     - 835,887 of 835,887 slots carry the aligned ID of crossing ``n-4`` and match the model,
-       ``cmd_valid_o`` low in the 6,690,571 other cycles
+     - 1,021,289 of 1,021,289 slots carry the aligned ID of crossing ``n-4`` and match the model,
+       ``cmd_valid_o`` low in the 8,177,998 other cycles
      - ``make test``
    * -
      - 1,002,354 of 1,002,354 slots, 8,018,867 other cycles
@@ -380,7 +380,7 @@ top-level tests, every one from a random initial state. ``make test-long`` was r
      - 122,494 responses, largest ``k`` 10, smallest margin 0 crossings (``k = 0``)
      - ``make test-long``
    * - ``FREE_COUNT + ALLOCATED_COUNT = N_TOKENS``
-     - 101 quiet points, each also with ``FREE_COUNT`` equal to the model
+     - 111 quiet points, each also with ``FREE_COUNT`` equal to the model
      - ``make test``
    * -
      - 21 quiet points over 1,002,358 crossings and 429,771 Initiates, 12,822 stale tokens
@@ -391,18 +391,19 @@ top-level tests, every one from a random initial state. ``make test-long`` was r
        ``CRC_ERRORS``, no Initiate from a corrupted crossing (default and small)
      - ``make test``
    * - no trigger reaches a busy partition
-     - 215,992 Initiates checked against the filtered ``busy_i`` history, 12,372 of them while a
+     - 216,125 Initiates checked against the filtered ``busy_i`` history, 12,372 of them while a
        partition was held busy by the filter with its line low, 11,090 glitches counted
      - ``make test``
    * - sticky bits and ``irq_o``
      - 18 cases per build covering all 13 fault bits other than hot and stuck, and the hot and
-       stuck bits at two window ends in ``rates``. ``irq_o`` compared with the model in 7,527,776
+       stuck bits at two window ends in ``rates``. ``irq_o`` compared with the model in 9,202,416
        cycles, 285,047 of them high
      - ``make test``
    * - every register read predicted
-     - 151,224 of 166,250 APB reads compared with the model, 89,747 of them live registers. The
-       other 15,026 are 8 error reads of the four ``smoke`` runs and the reads of ``regmap``, whose
-       ``pslverr_o`` is checked against the testbench's own decode of the register map
+     - 166,086 of 181,114 APB reads compared with the model, 92,569 of them live registers. The
+       other 15,028 are 8 error reads of the four ``smoke`` runs, the 2 latched high-word reads
+       that ``lumi_wide`` checks itself, and the reads of ``regmap``, whose ``pslverr_o`` is checked
+       against the testbench's own decode of the register map
      - ``make test``
    * - shadow registers effective from their swap crossing
      - 17 of 20 register groups in ``shadow`` and the other 3 in ``rates``

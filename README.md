@@ -107,17 +107,17 @@ These targets run outside CI:
 
 Each figure names the make target that measured it. The targets are the requirements' figures.
 `make test`, `make coverage`, `make formal` and `make mutants` are from the CI run of commit
-7c83cc5 (`.ci/run` in a fresh clone with an empty HOME).
+6ae0c4f (`.ci/run` in a fresh clone with an empty HOME). Later commits change documents only.
 
 | Target | Result | Measured by |
 | --- | --- | --- |
-| Command exactly 3 crossings (27 cycles) after aligned input | 835,887 of 835,887 slots in `make test` and 1,002,354 of 1,002,354 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle | `make test`, `make test-long` |
+| Command exactly 3 crossings (27 cycles) after aligned input | 1,021,289 of 1,021,289 slots in `make test` and 1,002,354 of 1,002,354 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle | `make test`, `make test-long` |
 | Every valid response issued in order within 4(k+1) crossings | 31,960 responses in `make test`, the largest k 250 issued after 272 crossings (bound 1,004), smallest margin 0 crossings (k = 0), none after slot a+4+3k. 122,494 responses in the long run, smallest margin 0 crossings | `make test`, `make test-long` |
 | Free plus outstanding tokens equal 4,096 after 10^6 random crossings with faults | 1,002,358 crossings, 429,771 Initiates, 12,822 stale tokens reclaimed, free plus allocated equal to 4,096 and FREE_COUNT equal to the model at all 21 checks | `make test-long` |
 | Every injected 1- to 3-bit frame error detected, none fires a class | 14,234 corrupted frames injected per build, 14,234 counted, no Initiate in a corrupted crossing | `make test` (`crc`) |
-| Tests | 85 top-level tests (default, small, narrow and wide builds) and 58 unit tests pass, each from a random initial state | `make test` |
-| Registers and `irq_o` against the model | 151,224 of 166,250 APB reads compared with the model (89,747 of them live registers), the others being error reads and the reads of `regmap`, which are checked for `pslverr_o` against the testbench's own decode of the register map; `irq_o` compared in 7,527,776 cycles | `make test` |
-| Code coverage, target 90% of lines and branches | 100.0% of lines, 99.7% of branches | `make coverage` |
+| Tests | 95 top-level tests (default, small, narrow and wide builds) and 58 unit tests pass, each from a random initial state | `make test` |
+| Registers and `irq_o` against the model | 166,086 of 181,114 APB reads compared with the model (92,569 of them live registers). The others are error reads, two latched high-word reads that `lumi_wide` checks itself, and the reads of `regmap`, which are checked for `pslverr_o` against the testbench's own decode of the register map. `irq_o` compared in 9,202,416 cycles | `make test` |
+| Code coverage, target 90% of lines and branches | 100.0% of lines, 99.9% of branches | `make coverage` |
 | Test-plan cover points | 30 of 30 hit | `make coverage` |
 | Formal proofs | Token conservation and ownership (8 and 16 tokens) and response ordering proved unbounded by k-induction, and every cover reached | `make formal` |
 | Mutants | 30 in the table (M04 and M23 left it with their lines, and M31 and M32 were drawn for them). 28 killed and 1 waived (M22). M19 is counted as equivalent from its resolution, proved with eqy by `scripts/mutants.py prove M19`, which `make mutants` does not rerun | `make mutants` |
@@ -157,10 +157,9 @@ plan in ["Verification"](doc/verification.rst) and the coverage in
   `rates` raises them. The Verilator runs of `make gate` use behavioural models of the two flop
   cells in place of the flow's, which let a flop take another flop's new value at the same edge
   in Verilator 5.052. `gate-cells` checks them against the flow's models in Icarus.
-- `make ci` took 51 minutes in the CI run of commit 7c83cc5, above its 30-minute aim. The
-  machine was also running two layouts, a netlist synthesis and a gate-level build (load average
-  13 to 18 on 8 cores), and `make test` alone took 27 minutes of it. The stages now run side by
-  side, which has not yet been timed on a quiet machine.
+- `.ci/run` took 48 minutes in a fresh clone of commit 6ae0c4f, above the 30-minute aim of
+  `make ci`, while two layouts ran on the same 8 cores. `make test` took 21 minutes and
+  `make coverage` 16 of it, side by side. It has not been timed on a quiet machine.
 - M22 (reverse rotation of the return arbiter) is waived in `dv/mutants/resolutions.tsv`, because
   the specification leaves the rotation free. The round-robin limit that `return_arbiter` checks
   holds for either rotation, so it does not kill M22 either.
