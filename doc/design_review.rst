@@ -129,13 +129,15 @@ Runs
 ----
 
 Every test named in the table is part of ``make test``, the ``tt_link_rx`` unit test ``flush``
-included, and all of them passed in the CI run of commit 7c83cc5 ("Verification", section
+included, and all of them passed in the CI run of commit 6ae0c4f ("Verification", section
 "Results"). The SVA properties of R1 are bound into ``tt_token`` in every top-level test and in
 every ``tt_token`` unit test. ``make model`` found no error on commit d1f7392 ("Protocol model",
-section "Sizes and results").
+section "Sizes and results"), and ``make model-faults`` showed each of its three weakened copies
+failing.
 
-R9 is still open. ``make pnr`` passes for ``tt_prescale``, ``tt_lumi`` and ``tt_regs``, misses
-hold at BC for ``tt_cmd`` and ``tt_history`` (earlier flow), stopped in global route for
-``tt_class``, and has no finished run for ``tt_link_rx`` and ``tt_token``. The block at the
-reduced size is also larger than the estimate in the failing case. Both are given in "Synthesis
-and timing", sections "Unit runs at reduced size" and "Layout results".
+R9 is still open. ``make pnr`` passes for ``tt_prescale``, ``tt_lumi``, ``tt_regs`` and ``tt_cmd``,
+misses hold at BC by 5.0 ps for ``tt_token`` and by 18.1 ps for ``tt_history`` (earlier flow),
+stopped in global route for the earlier RTL of ``tt_class``, and has no finished run for
+``tt_link_rx``. The block at the reduced size (127,638 cells) is also larger than the estimate in
+the failing case. Both are given in "Synthesis and timing", sections "Unit runs at reduced size"
+and "Layout results".
