@@ -356,7 +356,8 @@ Results
 
 ``make test`` was run in the CI run of commit 6ae0c4f and passed its 58 unit tests and 95
 top-level tests, every one from a random initial state. ``make test-long`` was run on commit
-7c83cc5 and passed in 352.7 s of simulation.
+6ae0c4f and passed in 307.3 s of simulation, with the figures of its earlier run on commit 7c83cc5.
+At each of its 21 quiet points ``FREE_COUNT`` also equalled the model.
 
 .. list-table::
    :header-rows: 1

@@ -96,7 +96,7 @@ These targets run outside CI:
 
 | Target | What it does | Last run |
 | --- | --- | --- |
-| `make test-long` | the 10^6-crossing token test | commit 7c83cc5 |
+| `make test-long` | the 10^6-crossing token test | commit 6ae0c4f (same figures as on 7c83cc5) |
 | `make model` | the Murphi model (Rumur) | commit d1f7392 (the model has no RTL in it) |
 | `make model-faults` | three copies of the Murphi model with deliberate test bugs, each of which must give a counterexample | commit c1a45ee (3 of 3 caught) |
 | `make synth` | synthesis and timing of the whole block | commit 0824b44 (default size), 85d2712 (reduced size) |
