@@ -450,6 +450,16 @@ Completed runs (``make pnr``):
      - 0
      - 0
      - 46.3
+   * - ``tt_history``
+     - 00b3dd1
+     - 18,604
+     - 1
+     - 8,542 / 8,945
+     - 661.5, 0
+     - 4.0, 0
+     - 0
+     - 0
+     - 83.0
    * - ``tt_token``
      - 00b3dd1
      - 35,514
@@ -461,7 +471,7 @@ Completed runs (``make pnr``):
      - 0
      - 156.9
 
-``tt_prescale``, ``tt_lumi``, ``tt_regs`` and ``tt_cmd`` pass ``make pnr``. They ran with the port
+``tt_prescale``, ``tt_lumi``, ``tt_regs``, ``tt_cmd`` and ``tt_history`` pass ``make pnr``. They ran with the port
 reference and hold repair of ``syn/cts_repair.tcl``, and so did the last ``tt_token`` run. In ``tt_regs`` (present RTL) the ports count from a
 register at 112.8 ps at BC, 1,621 hold endpoints took 3,777 buffers after clock-tree synthesis
 and 4 more after global route, and detailed route took the worst hold slack at BC from 25.0 to
@@ -480,7 +490,10 @@ the limit of 40,000.
 In ``tt_cmd`` (present RTL) the ports count from a register at 144.4 ps at BC, 2,025 hold
 endpoints took 6,275 buffers after clock-tree synthesis and 12 more after global route, and
 detailed route took the worst hold slack at BC from 25.0 to 4.3 ps, with hold at WC 45.4 ps and
-setup at BC 1,029.6 ps.
+setup at BC 1,029.6 ps. In ``tt_history`` (present RTL) the ports count from a register at
+160.8 ps at BC, 2,697 hold endpoints took 5,506 buffers after clock-tree synthesis and 89
+endpoints took 108 more after global route, which left 24.6 ps, and detailed route took the worst
+hold slack at BC to 4.0 ps, with hold at WC 66.0 ps and setup at BC 1,283.9 ps.
 
 ``tt_token`` (present RTL) misses hold at BC by 5.0 ps on one path and passes every other check.
 Its ports count from a register at 199.0 ps at BC, 4,598 hold endpoints took 9,876 buffers after
@@ -491,7 +504,7 @@ hold time 50 ps), whose clock pin the tree reaches 20.8 ps after the counter's. 
 46.1 ps and setup at BC 816.2 ps. The unit has 23,669 cells in the block run of ``make synth
 TT_SIZE=reduced`` and 35,514 after layout.
 
-Detailed route took 20.7 ps (``tt_cmd``) and 30.0 ps (``tt_token``) of the 25 ps margin, against
+Detailed route took 20.7 ps (``tt_cmd``), 20.6 ps (``tt_history``) and 30.0 ps (``tt_token``) of the 25 ps margin, against
 6.2 to 9.8 ps in the three earlier runs, so the margin that the repair after global route keeps
 is not enough for paths into the RAM macros. A repair of hold on the extracted parasitics of the
 routed layout, followed by an incremental route of the changed nets, or a larger margin on the
