@@ -460,6 +460,16 @@ Completed runs (``make pnr``):
      - 0
      - 0
      - 83.0
+   * - ``tt_link_rx``
+     - 00b3dd1
+     - 37,938
+     - 0
+     - 8,951 / 9,364
+     - 710.4, 0
+     - 15.6, 0
+     - 0
+     - 0
+     - 108.3
    * - ``tt_token``
      - 00b3dd1
      - 35,514
@@ -471,7 +481,8 @@ Completed runs (``make pnr``):
      - 0
      - 156.9
 
-``tt_prescale``, ``tt_lumi``, ``tt_regs``, ``tt_cmd`` and ``tt_history`` pass ``make pnr``. They ran with the port
+``tt_prescale``, ``tt_lumi``, ``tt_regs``, ``tt_cmd``, ``tt_history`` and ``tt_link_rx`` pass ``make
+pnr``. They ran with the port
 reference and hold repair of ``syn/cts_repair.tcl``, and so did the last ``tt_token`` run. In ``tt_regs`` (present RTL) the ports count from a
 register at 112.8 ps at BC, 1,621 hold endpoints took 3,777 buffers after clock-tree synthesis
 and 4 more after global route, and detailed route took the worst hold slack at BC from 25.0 to
@@ -493,7 +504,12 @@ detailed route took the worst hold slack at BC from 25.0 to 4.3 ps, with hold at
 setup at BC 1,029.6 ps. In ``tt_history`` (present RTL) the ports count from a register at
 160.8 ps at BC, 2,697 hold endpoints took 5,506 buffers after clock-tree synthesis and 89
 endpoints took 108 more after global route, which left 24.6 ps, and detailed route took the worst
-hold slack at BC to 4.0 ps, with hold at WC 66.0 ps and setup at BC 1,283.9 ps.
+hold slack at BC to 4.0 ps, with hold at WC 66.0 ps and setup at BC 1,283.9 ps. In ``tt_link_rx`` (present RTL, started again
+after the run stopped for lack of memory, below) the ports count from a register at 159.3 ps at
+BC, 3,931 hold endpoints took 3,702 buffers after clock-tree synthesis and 22 endpoints took 25
+more after global route, and detailed route took the worst hold slack at BC from 25.1 to 15.6 ps,
+with hold at WC 40.6 ps and setup at BC 1,334.6 ps. It has 37,938 cells, within the limit of
+40,000.
 
 ``tt_token`` (present RTL) misses hold at BC by 5.0 ps on one path and passes every other check.
 Its ports count from a register at 199.0 ps at BC, 4,598 hold endpoints took 9,876 buffers after
@@ -637,8 +653,8 @@ buffers.
 A run of ``tt_link_rx`` with the present flow and RTL (commit 00b3dd1) was stopped by the
 machine's out-of-memory killer after 63 minutes of detailed route, when it held 9.7 GB beside a
 second layout at the same size and the builds of other work. It had passed clock-tree synthesis
-(3,931 hold endpoints, 3,702 buffers) and global route. It does not count as an attempt, and the
-unit was started again.
+(3,931 hold endpoints, 3,702 buffers) and global route. It does not count as an attempt. The unit was started
+again with a swap file on the machine and passed (table above).
 
 Gate-level checks
 -----------------

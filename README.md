@@ -123,7 +123,7 @@ Each figure names the make target that measured it. The targets are the requirem
 | Mutants | 30 in the table (M04 and M23 left it with their lines, and M31 and M32 were drawn for them). 28 killed and 1 waived (M22). M19 is counted as equivalent from its resolution, proved with eqy by `scripts/mutants.py prove M19`, which `make mutants` does not rerun | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,915 cells, 43 RAM macros, worst setup slack +1,019.4 ps (commit 0824b44) | `make synth` |
-| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_prescale`, `tt_lumi`, `tt_regs`, `tt_cmd` and `tt_history` pass with 38,047, 24,361, 15,800, 17,951 and 18,604 cells, 0 DRC violations, setup +535.3, +920.4, +768.3, +918.4 and +661.5 ps at WC and hold +17.9, +15.2, +18.8, +4.3 and +4.0 ps at BC. `tt_token` routes with 0 DRC violations and setup +450.3 ps at WC but misses hold at BC by 5.0 ps (35,514 cells). `tt_class` (earlier RTL) stopped in global route. `tt_link_rx` has no finished run (see known issues) | `make pnr` |
+| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | `tt_prescale`, `tt_lumi`, `tt_regs`, `tt_cmd`, `tt_history` and `tt_link_rx` pass with 38,047, 24,361, 15,800, 17,951, 18,604 and 37,938 cells, 0 DRC violations, setup +535.3, +920.4, +768.3, +918.4, +661.5 and +710.4 ps at WC and hold +17.9, +15.2, +18.8, +4.3, +4.0 and +15.6 ps at BC. `tt_token` routes with 0 DRC violations and setup +450.3 ps at WC but misses hold at BC by 5.0 ps (35,514 cells). `tt_class` (earlier RTL) stopped in global route (see known issues) | `make pnr` |
 | Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit 85d2712, 127,638 cells, 15 macros, and with the same figures on that of 00b3dd1, before the `tt_class` change) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
@@ -134,12 +134,11 @@ plan in ["Verification"](doc/verification.rst) and the coverage in
 
 ## Known issues
 
-- Layout: `make pnr` has passed for `tt_prescale`, `tt_lumi`, `tt_regs`, `tt_cmd` and `tt_history`.
+- Layout: `make pnr` has passed for `tt_prescale`, `tt_lumi`, `tt_regs`, `tt_cmd`, `tt_history` and
+  `tt_link_rx`.
   `tt_token` routes with no DRC violation and meets setup, but misses hold at BC by 5.0 ps on one
   path into its state RAM macro, after detailed route took 30.0 ps of the 25 ps hold margin
   ("Synthesis and timing", section "Layout results"). This is its first finished run.
-  `tt_link_rx` has no finished run: one with the present flow was stopped by the
-  out-of-memory killer in detailed route and one with the earlier flow was stopped by us.
 - The flow times the ports from a register of the unit's own clock tree after clock-tree
   synthesis and pads hold to 25 ps with no buffer limit ("Synthesis and timing", section "Clock
   tree and hold repair"). Detailed route took 6.2 to 9.8 ps of that margin in `tt_regs`,
