@@ -135,8 +135,8 @@ every ``tt_token`` unit test. ``make model`` found no error on commit d1f7392 ("
 section "Sizes and results"), and ``make model-faults`` showed each of its three weakened copies
 failing.
 
-R9 is still open. ``make pnr`` passes for ``tt_prescale``, ``tt_lumi``, ``tt_regs``, ``tt_cmd`` and
-``tt_history``, misses hold at BC by 5.0 ps for ``tt_token``, stopped in global route for the earlier RTL of ``tt_class``, and has no finished run for
-``tt_link_rx``. The block at the reduced size (127,638 cells) is also larger than the estimate in
+R9 is still open. ``make pnr`` passes for ``tt_prescale``, ``tt_lumi``, ``tt_regs``, ``tt_cmd``,
+``tt_history`` and ``tt_link_rx``, misses hold at BC by 5.0 ps for ``tt_token``, and stopped in
+global route for the earlier RTL of ``tt_class``. The block at the reduced size (127,638 cells) is also larger than the estimate in
 the failing case. Both are given in "Synthesis and timing", sections "Unit runs at reduced size"
 and "Layout results".
