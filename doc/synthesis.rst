@@ -642,8 +642,11 @@ macros, since eight class rows take phases 1 to 8, and only the glitch counters 
 hold figures are before clock-tree synthesis, with 876 failing endpoints at the reduced size and
 1,033 at the default size.
 
-The layout of ``tt_class`` with this RTL and halo has not been run, so whether global route now
-passes is not known.
+A layout of ``tt_class`` with this RTL and halo (commit c5f47ba) passed clock-tree synthesis,
+where 1,772 hold endpoints took 4,712 buffers (21,735 cells), and global route with no overflow
+left, where 119 more hold buffers left the worst hold slack at BC at 25.0 ps and the unit at
+19,183 cells. It was in detailed route, the first iteration with 1,773 violations at 80 %, when
+it had to be given up unfinished, so ``make pnr`` has no result for it yet.
 
 Runs stopped by us in detailed route, to give their slot to the runs above (RTL of commit
 d1f7392, flow without the port reference): ``tt_link_rx`` and ``tt_token``. After the repair of

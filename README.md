@@ -150,8 +150,10 @@ plan in ["Verification"](doc/verification.rst) and the coverage in
   clock-tree synthesis at the flow's buffer limit, and once, with the present flow, in global
   route with 104 overflows, which lay in two 4 µm channels between macro pin edges. Its RTL now
   shares the lane RAMs and keeps the glitch counts and snapshots in one RAM (12,601 cells and 3
-  macros in `make synth SYNTH_TOP=tt_class TT_SIZE=reduced`), with a wider macro halo. That RTL
-  has not been laid out.
+  macros in `make synth SYNTH_TOP=tt_class TT_SIZE=reduced`), with a wider macro halo. A layout
+  of that RTL passed clock-tree synthesis and global route with no overflow (19,183 cells, hold
+  +25.0 ps at BC before detailed route), but did not finish detailed route, so `make pnr` has no
+  result for it.
 - At gate level the hot and stuck bits of `IRQ_STATUS` are checked only while clear, because only
   `rates` raises them. The Verilator runs of `make gate` use behavioural models of the two flop
   cells in place of the flow's, which let a flop take another flop's new value at the same edge
