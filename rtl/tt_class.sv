@@ -32,7 +32,6 @@ module tt_class
   localparam int unsigned RAM_DEPTH = 2 * ROWS * SHARE;
   localparam int unsigned RAM_ADDR_BITS = $clog2(RAM_DEPTH);
   localparam int unsigned INIT_CYCLES = 2 * ROWS;
-  localparam int unsigned INIT_BITS = $clog2(INIT_CYCLES);
   localparam int unsigned INDEX_BITS = ROW_BITS + LANE_BITS;
   localparam int unsigned REG_BITS = 32;
   localparam int unsigned PARTITION_BITS = $clog2(N_PARTITIONS);
@@ -72,24 +71,26 @@ module tt_class
   // lanes still hold the unit for 2*ROWS cycles after reset, as a clear pass over the two banks of
   // one lane would, so the ready cycle does not depend on how many lanes share a RAM. The unit
   // answers once the glitch counters are cleared as well.
-  logic                 lanes_ready_q;
-  logic [INIT_BITS-1:0] init_count_q;
+  logic                 lanes_ready;
   logic                 counts_ready;
   logic                 init_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_count_q  <= '0;
-      lanes_ready_q <= 1'b0;
-    end else if (!lanes_ready_q) begin
-      init_count_q <= init_count_q + 1'b1;
-      if (init_count_q == INIT_BITS'(INIT_CYCLES - 1)) begin
-        lanes_ready_q <= 1'b1;
-      end
-    end
-  end
+  // Only the end of the count is used.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wempty-output-connection"
+  // verilator lint_off PINCONNECTEMPTY
+  tt_init_count #(
+      .DEPTH(INIT_CYCLES)
+  ) u_init (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .addr_o(),
+      .done_o(lanes_ready)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+`pragma diagnostic pop
 
-  assign init_done   = lanes_ready_q && counts_ready;
+  assign init_done   = lanes_ready && counts_ready;
   assign init_done_o = init_done;
 
   // BUSY FILTER
@@ -271,7 +272,7 @@ module tt_class
   logic [N_PARTITIONS-1:0]                    stage_idle_q;
   logic                                       stage_enable_q;
 
-  assign eval_read = lanes_ready_q && (|at_phase[LAST_READ_PHASE:1]);
+  assign eval_read = lanes_ready && (|at_phase[LAST_READ_PHASE:1]);
   assign eval_slot = phase - 1'b1;
   assign eval_row  = ROW_BITS'(eval_slot / PHASE_BITS'(SHARE));
   assign eval_sub  = SUB_BITS'(eval_slot % PHASE_BITS'(SHARE));
