@@ -107,7 +107,9 @@ These targets run outside CI:
 
 Each figure names the make target that measured it. The targets are the requirements' figures.
 `make test`, `make coverage`, `make formal` and `make mutants` are from the CI run of commit
-6ae0c4f (`.ci/run` in a fresh clone with an empty HOME). Later commits change documents only.
+6ae0c4f (`.ci/run` in a fresh clone with an empty HOME). Later commits change documents, and
+one replaces a counter of `tt_class` by the shared `tt_init_count` (lint, elaboration and 49 tests
+run on it, not the whole of `make ci`).
 
 | Target | Result | Measured by |
 | --- | --- | --- |
