@@ -64,6 +64,6 @@ export TNS_END_PERCENT = 100
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(TT_ROOT)/syn/cts_repair.tcl
 export TT_MAX_BUFFER_PERCENT = 100
-# Detailed route with extracted parasitics took up to 18.7 ps of the hold slack left by the
+# Detailed route with extracted parasitics took up to 30.0 ps of the hold slack left by the
 # repair after global route, so both repairs leave this much hold slack at BC.
-export HOLD_SLACK_MARGIN = 25
+export HOLD_SLACK_MARGIN = 40

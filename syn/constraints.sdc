@@ -1,5 +1,9 @@
 set clock_port clk_i
-set clock_uncertainty 50
+set setup_uncertainty 50
+# After clock-tree synthesis the tree is propagated, so skew is computed rather than estimated,
+# and cycle-to-cycle jitter does not apply to a hold check between launch and capture on the
+# same edge. The 20 ps covers the on-chip variation that the corners do not model.
+set hold_uncertainty 20
 
 # The flow reads the ABC delay target from a line of exactly this form.
 set clk_period 2778
@@ -16,7 +20,8 @@ set output_load 4
 set tree_latency 150
 
 create_clock -name clk -period $clk_period [get_ports $clock_port]
-set_clock_uncertainty $clock_uncertainty [get_clocks clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # PORT CLOCK
 # The registers that drive and take the ports sit on the same clock tree as this side's, so the
@@ -26,7 +31,8 @@ set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 set_clock_latency $tree_latency [get_clocks clk]
 create_clock -name clk_ports -period $clk_period
 set_clock_latency -source $tree_latency [get_clocks clk_ports]
-set_clock_uncertainty $clock_uncertainty [get_clocks clk_ports]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_ports]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_ports]
 
 # After clock-tree synthesis the layout flow names a register clock pin of this unit in
 # tt_port_reference_pin and reads this file again. The budgets then count from the clock as it
