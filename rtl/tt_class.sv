@@ -26,7 +26,9 @@ module tt_class
   localparam int unsigned LAST_PHASE = PHASES - 1;
   // Lanes per RAM, limited by the reads that fit in phases 1 to 8
   localparam int unsigned SHARE = (4 * ROWS <= LAST_PHASE) ? 4 : (2 * ROWS <= LAST_PHASE) ? 2 : 1;
-  localparam int unsigned SUB_BITS = (SHARE > 1) ? $clog2(SHARE) : 1;
+  localparam int unsigned SHARE_BITS = $clog2(SHARE);
+  localparam int unsigned SUB_BITS = (SHARE > 1) ? SHARE_BITS : 1;
+  localparam int unsigned SLOT_BITS = ROW_BITS + SHARE_BITS;
   localparam int unsigned N_RAMS = N_LANES / SHARE;
   localparam int unsigned RAM_BITS = (N_RAMS > 1) ? $clog2(N_RAMS) : 1;
   localparam int unsigned RAM_DEPTH = 2 * ROWS * SHARE;
@@ -190,7 +192,6 @@ module tt_class
   logic        [   INDEX_BITS-1:0] sw_index;
   logic        [    LANE_BITS-1:0] sw_lane;
   logic        [     RAM_BITS-1:0] sw_ram;
-  logic        [     SUB_BITS-1:0] sw_sub;
   logic        [     ROW_BITS-1:0] sw_row;
   logic                            sw_bank;
   logic                            sw_blank;
@@ -208,13 +209,22 @@ module tt_class
 
   assign sw_index = sw_class_q[INDEX_BITS-1:0];
   assign sw_lane = sw_class_q[LANE_BITS-1:0];
-  assign sw_ram = RAM_BITS'(32'(sw_lane) / SHARE);
-  assign sw_sub = SUB_BITS'(32'(sw_lane) % SHARE);
   assign sw_row = sw_index[INDEX_BITS-1:LANE_BITS];
   assign sw_bank  = sw_write_q ? !active_bank_q[sw_index] :
                                  (active_bank_q[sw_index] ^ dirty_q[sw_index]);
   assign sw_blank = blank_q[sw_index] && !sw_bank;
-  assign sw_addr = RAM_ADDR_BITS'((32'(sw_row) * SHARE + 32'(sw_sub)) * 2 + 32'(sw_bank));
+
+  // SHARE is a power of two, so a lane splits into its RAM and its place in that RAM's rows
+  if (SHARE > 1) begin : g_sw_shared
+    logic [SUB_BITS-1:0] sw_sub;
+
+    assign sw_ram  = sw_lane[LANE_BITS-1:SHARE_BITS];
+    assign sw_sub  = sw_lane[SHARE_BITS-1:0];
+    assign sw_addr = {sw_row, sw_sub, sw_bank};
+  end else begin : g_sw_alone
+    assign sw_ram  = sw_lane;
+    assign sw_addr = {sw_row, sw_bank};
+  end
 
   // Phase 0 belongs to software. Before the first valid crossing the RAMs carry no evaluation,
   // so an access is taken at once there and does not depend on the phase being locked.
@@ -248,7 +258,7 @@ module tt_class
   // Lane l keeps its rows in RAM l/SHARE at address ((row*SHARE + l%SHARE)*2 + bank). Every RAM
   // reads one row per phase from phase 1 on, the lanes of a row in turn, so a row of eight
   // classes is complete after SHARE reads and the last row is read in phase ROWS*SHARE.
-  logic [  PHASE_BITS-1:0]                    eval_slot;
+  logic [   SLOT_BITS-1:0]                    eval_slot;
   logic                                       eval_read;
   logic [    ROW_BITS-1:0]                    eval_row;
   logic [    SUB_BITS-1:0]                    eval_sub;
@@ -273,9 +283,14 @@ module tt_class
   logic                                       stage_enable_q;
 
   assign eval_read = lanes_ready && (|at_phase[LAST_READ_PHASE:1]);
-  assign eval_slot = phase - 1'b1;
-  assign eval_row  = ROW_BITS'(eval_slot / PHASE_BITS'(SHARE));
-  assign eval_sub  = SUB_BITS'(eval_slot % PHASE_BITS'(SHARE));
+  assign eval_slot = SLOT_BITS'(phase - 1'b1);
+  if (SHARE > 1) begin : g_eval_shared
+    assign eval_row = eval_slot[SLOT_BITS-1:SHARE_BITS];
+    assign eval_sub = eval_slot[SHARE_BITS-1:0];
+  end else begin : g_eval_alone
+    assign eval_row = eval_slot;
+    assign eval_sub = '0;
+  end
 
   for (genvar ram = 0; ram < N_RAMS; ram++) begin : g_lane
     localparam int unsigned RAM_INDEX = ram;
@@ -291,7 +306,11 @@ module tt_class
     assign ram_ce[ram] = ram_sw[ram] || eval_read;
     assign ram_we[ram] = ram_sw[ram] && sw_write_q;
 
-    assign eval_addr = RAM_ADDR_BITS'((32'(eval_row) * SHARE + 32'(eval_sub)) * 2 + 32'(eval_bank));
+    if (SHARE > 1) begin : g_addr_shared
+      assign eval_addr = {eval_row, eval_sub, eval_bank};
+    end else begin : g_addr_alone
+      assign eval_addr = {eval_row, eval_bank};
+    end
     assign ram_addr[ram] = ram_sw[ram] ? sw_addr : eval_addr;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
