@@ -17,6 +17,8 @@ ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:
 # so the flow's worst slack over both corners must match the per-corner figures to within the
 # rounding of the two reports.
 TOLERANCE = 0.5
+# The requirements allow a layout of at most this many standard cells.
+CELL_LIMIT = 40000
 
 
 def read_metric(path, key):
@@ -79,6 +81,7 @@ def main():
         flow_setup = read_metric(final, "finish__timing__setup__ws")
         flow_hold = read_metric(final, "finish__timing__hold__ws")
         drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+        route_hold = read_metric(logs / "5_1_grt.json", "globalroute__timing__hold__ws")
         seconds = run_time(logs)
     except ReportError as error:
         print(f"report_pnr: {error}", file=sys.stderr)
@@ -95,6 +98,8 @@ def main():
         ("hold BC TNS (ps)", f"{sta['hold BC tns']:.1f}"),
         ("setup BC, hold WC worst slack (ps)",
          f"{sta['setup BC worst slack']:.1f}, {sta['hold WC worst slack']:.1f}"),
+        ("hold worst slack after global route, drop to BC (ps)",
+         f"{route_hold:.1f}, {route_hold - sta['hold BC worst slack']:.1f}"),
         ("router DRC violations", f"{drc:.0f}"),
         ("unrouted nets", f"{sta['unrouted nets']:.0f}"),
         ("run time (min)", f"{seconds / 60:.1f}"),
@@ -109,6 +114,8 @@ def main():
         if abs(ours - flow) > TOLERANCE:
             failures.append(f"{check} worst slack over both corners is {ours:.1f} ps, "
                             f"the flow's final report has {flow:.1f} ps")
+    if sta["standard cells"] > CELL_LIMIT:
+        failures.append(f"{sta['standard cells']:.0f} standard cells, above {CELL_LIMIT}")
     if sta["unrouted nets"]:
         failures.append(f"{sta['unrouted nets']:.0f} unrouted nets")
     if drc:
