@@ -354,9 +354,8 @@ meets a freed token, and no check is needed at issue time. A duplicate that carr
 ID of the token's current issue cannot be told from a valid return and is accepted.
 
 Software reclaims a token by writing ``RECLAIM`` with the same format. The write completes in the
-cycle the arbiter accepts it, and it is then processed as a return of source 3. A ``RECLAIM``
-write issued before crossing 1024 waits with ``pready_o`` low until the arbiter first accepts
-returns in crossing 1024.
+cycle the arbiter accepts it, and it is then processed as a return of source 3. Before crossing
+1024 a ``RECLAIM`` write is refused (see Start-up access).
 
 Age scan
 --------
@@ -484,8 +483,14 @@ crossing ``s`` makes the other table active for crossings ``s`` and later, and f
 that held crossings before ``s``. Reads of ``LUMI_BIN`` return the frozen table, which holds the
 sums of the crossings between the two latest swaps (or since reset). A bin that was not hit in
 that interval reads zero. A read completed from port crossing ``s+4`` on returns the table frozen
-at ``s``, and a read completed in crossings ``s`` to ``s+3`` may return either table. A write of
-``LUMI_SWAP_AT`` waits while the previous swap's background work runs.
+at ``s``, and a read completed in crossings ``s`` to ``s+3`` may return either table.
+
+After a luminosity swap raised at ``r``, the scrub of the frozen table runs in the background and
+ends before crossing ``r+1024``. The next luminosity swap is therefore raised no earlier than
+``r+1024``. A request due earlier, or late, stays pending (``STATUS`` bit 6) and is raised at
+crossing ``r+1024``. The first luminosity swap after a reset has no such limit. A write of
+``LUMI_SWAP_AT`` never waits for the scrub, and the crossing of every luminosity swap follows from
+the register writes alone.
 
 Configuration shadowing and requests
 ------------------------------------
@@ -519,8 +524,8 @@ From the raise of a configuration swap until every unit has applied it and finis
 factors and to ``SWAP_AT`` wait with ``pready_o`` low. Such a write is therefore part of the next
 swap, and two swaps can never overlap. A write completed in crossing ``c`` is part of a swap
 raised at crossing ``c+1`` or later. The same rule holds for ``SNAP_AT`` while a snapshot copy runs
-(``STATUS.SNAP_BUSY``) and for ``LUMI_SWAP_AT`` while the luminosity scrub runs
-(``STATUS.LUMI_BUSY``).
+(``STATUS.SNAP_BUSY``). ``LUMI_SWAP_AT`` does not wait, and its raise is limited instead (see
+Luminosity).
 
 Snapshots and counters
 ----------------------
@@ -584,8 +589,8 @@ IRQ_STATUS           the bits set by the events of crossings before ``q-1`` and 
 ===================  ============================================================================
 
 Before crossing 0, ``XNUM`` and ``XID`` read zero. Reads of ``FREE_COUNT`` and ``ALLOCATED_COUNT``
-wait until the free list is initialised. A request register written before crossing 0 counts as
-written in crossing 0.
+are refused before crossing 1024 (see Start-up access). A request register written before
+crossing 0 counts as written in crossing 0.
 
 =============  ================  ==============================================================
 STATUS bit     Name              Reads one
@@ -595,9 +600,9 @@ STATUS bit     Name              Reads one
 2, 4, 6, 8, 9  pending           from the cycle after the write to the request register up to
                                  the last cycle of the crossing before its raise
 3              swap busy         in crossings ``s`` to ``s+3`` of a swap raised at ``s``, then
-                                 while the bank copies run, and never from crossing ``s+64`` on
+                                 while the bank copies run, and never from crossing ``s+60`` on
 5              snapshot busy     in crossings ``s`` to ``s+3`` of a snapshot raised at ``s``,
-                                 then while the copy runs, and never from crossing ``s+64`` on
+                                 then while the copy runs, and never from crossing ``s+60`` on
 7              luminosity busy   in crossings ``s`` to ``s+3`` of a luminosity swap raised at
                                  ``s``, then while the scrub runs, and never from crossing
                                  ``s+1024`` on
@@ -651,9 +656,63 @@ status bit and configuration register takes its reset value, the phase is unlock
 pipeline holds no crossing. The units then initialise their RAMs (free list, token state, class
 and action tables cleared to disabled and Ignore, prescale and luminosity tables cleared) within
 the start-up interval. Until crossing 1024 every stream input holds tready low, no Initiate is
-decided, and every command is Ignore. APB accesses to tables and counters wait until the owning
-unit has finished initialising. A reset in mid-traffic drops every outstanding token, queued
+decided, and every command is Ignore. Accesses to the token and luminosity pages are refused
+until crossing 1024 (see Start-up access). A reset in mid-traffic drops every outstanding token, queued
 response and queued record, and the block starts again from an unlocked phase.
+
+Start-up access
+---------------
+
+The token unit initialises its free list and token state, and the luminosity unit its two bin
+tables, in the start-up interval. Until ``STATUS.running`` reads one, every access to page 4
+(tokens) and to pages 7 to 15 (luminosity) is refused. It ends with ``pslverr_o`` as an access
+to an unmapped address does, a read returns zero, and a write has no effect. Whether an access is
+refused follows from the cycle in which it completes, so an access that completes in port crossing
+1024 or later is taken. Software therefore polls ``STATUS.running`` before its first access to
+these pages. Every other access is taken in the start-up interval, within the waits given in
+Access waits.
+
+Access waits
+------------
+
+No access waits for the start-up interval or for the luminosity scrub as a whole, and none waits
+longer than 64 crossings (576 cycles). While the scrub runs, bus reads of ``LUMI_BIN`` take the RAM
+port between its writes, at most one every 16 cycles, so the scrub still ends before the next
+luminosity swap can be raised. The table gives the longest wait of each kind of access, in cycles
+from its setup cycle (``psel_i`` high, ``penable_i`` low) to the cycle in which ``pready_o`` is
+high, so the shortest possible wait is one cycle. Waits that follow a swap or snapshot rest on the
+bounds of the busy bits in Live registers, and a write held from three crossings before a due
+swap counts from there.
+
+=====================================================  =======  ==============================================
+Access                                                 Cycles   Waits for
+=====================================================  =======  ==============================================
+refused access (start-up, unmapped, misaligned,        2        nothing, decided in ``tt_regs``
+partial ``pstrb_i``, read-only page-0 word)
+page-0 read                                            5        the read slot, phases 1 to 7
+page-0 write other than the rows below, request        7        the write slot, phases 0 to 4
+registers other than ``SWAP_AT`` and ``SNAP_AT``
+``SWAP_AT``, shadow register, ``FACTOR``,              576      the end of a configuration swap and its bank
+``ACTION_CMD``, ``ACTION_MASK`` or ``ROW_WRITE``                copies
+write
+``ACTION_CMD`` or ``ACTION_MASK`` read                 576      the action-table bank copy after a swap
+``SNAP_AT`` write, ``RAW`` or ``ACCEPTED`` low-word    576      the end of a snapshot copy
+read
+page 1 (link receiver)                                 10       the link unit's answer, phases 0 to 3
+staging words, ``GLITCHES`` read                       17       a row request before it
+``ROW_READ``                                           23       the next phase-0 slot of the class RAMs
+other page-3 reads                                     4        nothing
+``RECLAIM`` write                                      576      room in the response FIFO
+other page-4 accesses                                  7        the token read window, phases 1 to 6
+command counters, ``RESP_OCCUPANCY``                   5        nothing
+page 6 (history)                                       6        the history unit's answer
+``INPUT_COUNT``, ``LUMI_BIN`` high word                4        nothing
+``LUMI_BIN`` low word                                  26       the drain of the accumulation pipeline after a
+                                                                swap, or one scrub write
+class page in the start-up interval                    18       the class RAM initialisation after reset
+prescale page in the start-up interval                 66       the prescale initialisation after reset
+command page in the start-up interval                  134      the action-table initialisation after reset
+=====================================================  =======  ==============================================
 
 Errors
 ------
@@ -695,6 +754,8 @@ swap, snapshot or luminosity swap on a trigger    the flagged crossing and later
 crossing                                          the snapshot holds the counts of earlier crossings only
 two luminosity hits on one bin in a row           both are added (forwarding in the pipeline)
 APB access and a background copy on one table     the access waits until the copy has passed
+luminosity swap request and a running scrub       the write completes at once, and the swap is raised no
+                                                  earlier than 1024 crossings after the previous one
 ================================================  ==============================================================
 
 Register map

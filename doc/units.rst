@@ -99,7 +99,9 @@ Register bus
 token, command, history and luminosity units, and pages 8 to 15 to the luminosity unit. A request
 holds ``valid`` until the unit answers with a one-cycle ``ready``, with ``err`` for an unmapped
 address or a refused value. A unit may hold its answer while a background copy runs or while it
-initialises, and answers every request in bounded time.
+initialises, and answers every request within the waits of the interface specification, section
+"Access waits". ``tt_regs`` refuses the token and luminosity pages itself until crossing 1024, so
+those units never see a request while they initialise.
 
 Swaps, snapshots and busy signals
 ---------------------------------
@@ -150,11 +152,12 @@ Fault events
 ------------
 
 Each unit drives ``fault_o`` with one-cycle pulses of the events it counts. ``tattler_tcu`` ORs
-them, and ``tt_regs`` keeps the sticky bits and drives ``irq_o``.
+them, and ``tt_regs_irq`` inside ``tt_regs`` keeps the sticky bits, the timing and
+late-request counters, and drives ``irq_o``.
 
 Every source sends its pulse a fixed number of cycles after the event, so the phase in which a
-pulse is registered in ``tt_regs`` tells whether the event was handled in the current port crossing
-or in the one before. ``tt_regs`` keeps a table of these phases per fault bit, collects the events
+pulse is registered in ``tt_regs_irq`` tells whether the event was handled in the current port
+crossing or in the one before. ``tt_regs_irq`` keeps a table of these phases per fault bit, collects the events
 of crossing ``q`` over ``q`` and ``q+1``, and sets them together at the end of ``q+1``. A pulse in
 a phase outside its table fails the assertion ``fault_in_known_phase``, so a change to the latency
 of a source must come with a change to the table.

@@ -21,6 +21,7 @@ ${TT_ROOT}/rtl/tt_lumi_acc.sv
 ${TT_ROOT}/rtl/tt_lumi_inputs.sv
 ${TT_ROOT}/rtl/tt_prescale.sv
 ${TT_ROOT}/rtl/tt_regs.sv
+${TT_ROOT}/rtl/tt_regs_irq.sv
 ${TT_ROOT}/rtl/tt_regs_timebase.sv
 ${TT_ROOT}/rtl/tt_token.sv
 ${TT_ROOT}/rtl/tt_token_arb.sv

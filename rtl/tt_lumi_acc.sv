@@ -26,6 +26,8 @@ module tt_lumi_acc
 
   localparam int unsigned N_TABLES = 2;
   localparam int unsigned SCRUB_OPS_BITS = LUMI_BIN_BITS + 2;
+  localparam int unsigned READ_GAP = 16;  // cycles from one read issued in a scrub to the next
+  localparam int unsigned READ_GAP_BITS = $clog2(READ_GAP);
 
   typedef struct packed {
     logic                        epoch;
@@ -244,6 +246,9 @@ module tt_lumi_acc
   // SCRUB
   // A bin whose epoch differs from its table is rewritten as zero in the table's epoch, so it
   // still reads as zero after the next flip. Bins already current cost one read and no write.
+  // A bus read takes any cycle without a scrub write, and the scrub then reads its next bin one
+  // cycle later. Reads in a scrub are held READ_GAP cycles apart, so the scrub still ends
+  // before the next luminosity swap can be raised.
   logic                     scrub_pending_q;
   logic                     scrub_active_q;
   logic                     scrub_check_q;
@@ -254,12 +259,13 @@ module tt_lumi_acc
   logic                     scrub_write;
   logic [LUMI_BIN_BITS-1:0] scrub_addr;
   logic                     read_issue;
+  logic                     read_held;
 
   assign scrub_last = &scrub_bin_q;
   assign scrub_stale = (ram_rdata[frozen].epoch != epoch_q[frozen]);
   assign scrub_write = scrub_active_q && scrub_check_q && scrub_stale;
-  assign scrub_read = scrub_active_q &&
-                      (scrub_check_q ? (!scrub_stale && !scrub_last) : !read_issue);
+  assign scrub_read = scrub_active_q && !read_issue &&
+                      (!scrub_check_q || (!scrub_stale && !scrub_last));
   assign scrub_addr = (scrub_check_q && !scrub_write) ? scrub_bin_q + 1'b1 : scrub_bin_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -283,8 +289,12 @@ module tt_lumi_acc
             scrub_active_q <= 1'b0;
             scrub_check_q  <= 1'b0;
           end else begin
-            scrub_bin_q   <= scrub_bin_q + 1'b1;
-            scrub_check_q <= !scrub_stale;
+            scrub_bin_q <= scrub_bin_q + 1'b1;
+            if (read_issue) begin
+              scrub_check_q <= 1'b0;
+            end else begin
+              scrub_check_q <= !scrub_stale;
+            end
           end
         end else if (scrub_read) begin
           scrub_check_q <= 1'b1;
@@ -302,9 +312,21 @@ module tt_lumi_acc
   logic                        read_table_q;
   logic                        read_ack_q;
   logic [EVENT_COUNT_BITS-1:0] read_sum_q;
+  logic [   READ_GAP_BITS-1:0] read_gap_q;
 
-  assign read_issue = read_req_i && init_done && drained && !scrub_pending_q &&
-                      !scrub_check_q && !read_wait_q && !read_ack_q;
+  assign read_held = scrub_active_q && (read_gap_q != '0);
+  assign read_issue = read_req_i && init_done && drained && !scrub_pending_q && !scrub_write &&
+                      !read_held && !read_wait_q && !read_ack_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_gap_q <= '0;
+    end else if (read_issue) begin
+      read_gap_q <= READ_GAP_BITS'(READ_GAP - 1);
+    end else if (read_gap_q != '0) begin
+      read_gap_q <= read_gap_q - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,24 +403,53 @@ module tt_lumi_acc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A scrub alone takes at most two cycles a bin, and every read issued in it delays it by one
+  // cycle. D scrub cycles hold at most D/READ_GAP reads rounded up, which gives the largest D.
+  localparam int unsigned SCRUB_CYCLES_MAX =
+      ((2 * LUMI_BINS + 1) * READ_GAP + READ_GAP - 2) / (READ_GAP - 1) - 1;
+  // The drain after a swap holds a read for up to two crossings and a cycle. A running scrub
+  // holds it for less, up to READ_GAP - 1 cycles of gap and then one scrub write.
+  localparam int unsigned READ_WAIT_MAX = 2 * PHASES + 1;
+  localparam int unsigned READ_WAIT_BITS = $clog2(READ_WAIT_MAX + 1);
+
   logic [SCRUB_OPS_BITS-1:0] scrub_ops_q;
+  logic [SCRUB_OPS_BITS-1:0] scrub_cycles_q;
   logic                      scrub_was_active_q;
   logic [ LUMI_BIN_BITS-1:0] scrub_bin_before_q;
   logic                      scrub_bin_step;
+  logic                      read_waiting;
+  logic [READ_WAIT_BITS-1:0] read_waited_q;
   logic                      hit_in_add;
   logic                      hit_in_write;
+
+  assign read_waiting = read_req_i && init_done && !read_issue && !read_wait_q && !read_ack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_ops_q        <= '0;
+      scrub_cycles_q     <= '0;
       scrub_was_active_q <= 1'b0;
       scrub_bin_before_q <= '0;
+      read_waited_q      <= '0;
     end else begin
       if (scrub_pending_q) begin
         scrub_ops_q <= '0;
       end else if (scrub_read || scrub_write) begin
         scrub_ops_q <= scrub_ops_q + 1'b1;
       end
+
+      if (scrub_pending_q) begin
+        scrub_cycles_q <= '0;
+      end else if (scrub_active_q && (scrub_cycles_q != '1)) begin
+        scrub_cycles_q <= scrub_cycles_q + 1'b1;
+      end
+
+      if (!read_waiting) begin
+        read_waited_q <= '0;
+      end else if (read_waited_q != '1) begin
+        read_waited_q <= read_waited_q + 1'b1;
+      end
+
       scrub_was_active_q <= scrub_active_q;
       scrub_bin_before_q <= scrub_bin_q;
     end
@@ -409,6 +460,9 @@ module tt_lumi_acc
 
   `TT_ASSERT(scrub_within_budget, scrub_ops_q <= SCRUB_OPS_BITS'(2 * LUMI_BINS))
   `TT_ASSERT(scrub_in_order, (scrub_active_q && scrub_was_active_q) |-> scrub_bin_step)
+  `TT_ASSERT(scrub_within_cycles,
+             scrub_active_q |-> (scrub_cycles_q < SCRUB_OPS_BITS'(SCRUB_CYCLES_MAX)))
+  `TT_ASSERT(read_issued_in_time, read_waiting |-> (read_waited_q < READ_WAIT_BITS'(READ_WAIT_MAX)))
 
   assign hit_in_add   = a_valid_q && (a_table_q == r_table_q) && (a_bin_q == r_bin_q);
   assign hit_in_write = w_valid_q && (w_table_q == r_table_q) && (w_bin_q == r_bin_q);
@@ -431,5 +485,7 @@ module tt_lumi_acc
   // COVER POINTS
   // Consecutive crossings on one bin of one table, so the add stage forwards its sum.
   `TT_COVER(same_bin_in_row, advance && r_valid_q && r_hit_add_q)
+  `TT_COVER(read_between_checks, read_issue && scrub_check_q)
+  `TT_COVER(read_held_in_scrub, read_req_i && read_held && !read_wait_q && !read_ack_q)
 
 endmodule

@@ -104,7 +104,6 @@ module tt_regs
   localparam int unsigned HOLD_COUNT_BITS = 3;
   localparam logic [HOLD_COUNT_BITS-1:0] SWAP_HOLD_XINGS = 3'd5;  // crossing starts after the raise
   localparam logic [HOLD_COUNT_BITS-1:0] SNAP_HOLD_XINGS = 3'd4;
-  localparam logic [HOLD_COUNT_BITS-1:0] LUMI_HOLD_XINGS = 3'd4;
 
   // TIMEBASE
   logic                        locked;
@@ -119,6 +118,9 @@ module tt_regs
   logic       [N_REQUESTS-1:0] req_raise;
   logic                        req_late_count;
   logic                        swap_soon;
+  logic                        lumi_open;
+  logic                        lumi_recent;
+  logic                        run_next;
   tt_cfg_t                     cfg_q;
   logic       [  EVT_BITS-1:0] evt_reset_value_q;
   logic       [  XID_BITS-1:0] xid_load_value_q;
@@ -139,9 +141,12 @@ module tt_regs
       .req_raise_o      (req_raise),
       .req_late_count_o (req_late_count),
       .swap_soon_o      (swap_soon),
+      .lumi_open_o      (lumi_open),
+      .lumi_recent_o    (lumi_recent),
       .locked_o         (locked),
       .phase_o          (phase),
       .crossing_end_o   (crossing_end),
+      .run_next_o       (run_next),
       .marker_o         (marker),
       .local_xid_o      (local_xid),
       .evt_addr_o       (evt_addr),
@@ -152,14 +157,11 @@ module tt_regs
   assign marker_o = marker;
   assign cfg_o    = cfg_q;
 
-  // SWAP, SNAPSHOT AND LUMINOSITY HOLDS
+  // SWAP AND SNAPSHOT HOLDS
   logic                       swap_hold_q;
   logic                       snap_hold_q;
-  logic                       lumi_hold_q;
   logic [HOLD_COUNT_BITS-1:0] swap_xings_q;
   logic [HOLD_COUNT_BITS-1:0] snap_xings_q;
-  logic [HOLD_COUNT_BITS-1:0] lumi_xings_q;
-  logic                       lumi_table_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,24 +197,21 @@ module tt_regs
     end
   end
 
+  // LUMINOSITY TABLE AND BUSY
+  // The unit reports its scrub only from the crossing after the raise, so the busy bit is also
+  // held for the four crossings from the raise.
+  logic lumi_table_q;
+  logic lumi_busy;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lumi_hold_q  <= 1'b0;
-      lumi_xings_q <= '0;
       lumi_table_q <= 1'b0;
     end else if (req_raise[REQ_LUMI]) begin
-      lumi_hold_q  <= 1'b1;
-      lumi_xings_q <= '0;
       lumi_table_q <= !lumi_table_q;
-    end else if (lumi_hold_q) begin
-      if (crossing_end && (lumi_xings_q != LUMI_HOLD_XINGS)) begin
-        lumi_xings_q <= lumi_xings_q + 1'b1;
-      end
-      if ((lumi_xings_q == LUMI_HOLD_XINGS) && !lumi_busy_i) begin
-        lumi_hold_q <= 1'b0;
-      end
     end
   end
+
+  assign lumi_busy = lumi_recent || lumi_busy_i;
 
   // APB CAPTURE AND DECODE
   typedef enum logic [2:0] {
@@ -234,9 +233,9 @@ module tt_regs
   logic                                 local_read_only;
   logic                                 local_swap_wait;
   logic                                 local_snap_wait;
-  logic                                 local_lumi_wait;
   logic                                 table_write;
   logic       [$clog2(N_BUS_UNITS)-1:0] unit;
+  logic                                 startup_page;
   logic                                 access_error;
 
   assign offset = apb_addr_q[OFFSET_BITS-1:0];
@@ -264,7 +263,6 @@ module tt_regs
   assign local_swap_wait = ((offset >= OFS_ALIGN_LATENCY) && (offset < OFS_SHADOW_END)) ||
                            (offset == OFS_SWAP_AT);
   assign local_snap_wait = (offset == OFS_SNAP_AT);
-  assign local_lumi_wait = (offset == OFS_LUMI_SWAP_AT);
 
   always_comb begin
     case (page)
@@ -283,17 +281,22 @@ module tt_regs
                         ((page == PAGE_PRESCALE) && (offset < OFS_PRESCALE_FACTOR_END)) ||
                         ((page == PAGE_CMD) && (offset < OFS_ACTION_END)));
 
+  assign startup_page = (page == PAGE_TOKEN) || (page >= PAGE_LUMI);
+
   // Misaligned addresses and partial writes are refused on every page, so a
   // unit never sees them. Page 0 also refuses its own holes and read-only words.
+  // A refusal completes in the cycle after the decode, and run_next is high in
+  // the last cycle before crossing 1024, so the token and luminosity pages are
+  // refused exactly up to the end of the start-up interval.
   assign access_error = (apb_addr_q[1:0] != 2'b00) || (apb_write_q && (apb_strb_q != 4'hF)) ||
                         ((page == PAGE_REGS) && (!local_mapped ||
-                                                 (apb_write_q && local_read_only)));
+                                                 (apb_write_q && local_read_only))) ||
+                        (startup_page && !run_next);
 
   // APB SEQUENCE
   logic                   decoded_local_q;
   logic                   swap_wait_q;
   logic                   snap_wait_q;
-  logic                   lumi_wait_q;
   logic                   table_wait_q;
   logic [N_BUS_UNITS-1:0] fwd_valid_q;
   logic [N_BUS_UNITS-1:0] fwd_select_q;
@@ -314,13 +317,12 @@ module tt_regs
   // value copied at the start of a crossing is never returned one crossing late.
   // Local writes complete in phases 0 to 4 only, which leaves the timebase time
   // to schedule requests and build the next marker.
-  assign read_slot = (phase != '0) && (phase != LAST_PHASE);
+  assign read_slot  = (phase != '0) && (phase != LAST_PHASE);
   assign write_slot = (phase == LAST_PHASE) || (phase < LAST_WRITE_PHASE);
-  assign write_held = (swap_wait_q && swap_hold_q) || (snap_wait_q && snap_hold_q) ||
-                      (lumi_wait_q && lumi_hold_q);
+  assign write_held = (swap_wait_q && swap_hold_q) || (snap_wait_q && snap_hold_q);
   // A table write is not forwarded when a swap is due within three crossings,
   // so a write already passed to a unit has completed before the raise.
-  assign fwd_held = table_wait_q && (swap_hold_q || swap_soon);
+  assign fwd_held   = table_wait_q && (swap_hold_q || swap_soon);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,7 +334,6 @@ module tt_regs
       decoded_local_q <= 1'b0;
       swap_wait_q     <= 1'b0;
       snap_wait_q     <= 1'b0;
-      lumi_wait_q     <= 1'b0;
       table_wait_q    <= 1'b0;
       fwd_valid_q     <= '0;
       fwd_select_q    <= '0;
@@ -355,7 +356,6 @@ module tt_regs
           decoded_local_q <= (page == PAGE_REGS);
           swap_wait_q     <= local_swap_wait;
           snap_wait_q     <= local_snap_wait;
-          lumi_wait_q     <= local_lumi_wait;
           table_wait_q    <= table_write;
           fwd_select_q    <= {{(N_BUS_UNITS - 1) {1'b0}}, 1'b1} << unit;
           if (access_error) begin
@@ -433,7 +433,6 @@ module tt_regs
   assign prdata_o  = (pready_q ? prdata_q : '0) | fwd_rdata;
 
   // PAGE 0 WRITES
-  logic [  N_FAULTS-1:0]       irq_status_q;
   logic [  N_FAULTS-1:0]       irq_enable_q;
   logic [  N_FAULTS-1:0]       irq_clear;
   logic [N_REQUESTS-1:0][31:0] req_value_q;
@@ -532,140 +531,27 @@ module tt_regs
   end
 
   // FAULTS AND INTERRUPT
-  // Every source reports an event with a fixed latency, so the phase in which its pulse
-  // reaches fault_q tells the port crossing that handled the event: the current one
-  // (OWN_PHASES) or the one before (LATE_PHASES). The events of crossing q are collected
-  // over q and q+1 and set together at the end of q+1, so they read from phase 0 of q+2.
-  // Bit 8 is phase 8, bit 0 is phase 0.
-  localparam logic [N_FAULTS-1:0][PHASES-1:0] OWN_PHASES = {
-    9'b000000000,  // history veto
-    9'b000000000,  // token veto
-    9'b000000000,  // deadtime veto
-    9'b000000000,  // stale token
-    9'b001000000,  // invalid response
-    9'b010100000,  // duplicate return
-    9'b010100000,  // unknown return
-    9'b000000000,  // busy glitch
-    9'b000000000,  // stuck bit
-    9'b000000000,  // hot bit
-    9'b001000000,  // missing frame
-    9'b111100000,  // slip
-    9'b111100000,  // CRC error
-    9'b011111000,  // late request
-    9'b111111000  // timing
-  };
-  localparam logic [N_FAULTS-1:0][PHASES-1:0] LATE_PHASES = {
-    9'b000000010,  // history veto
-    9'b000000010,  // token veto
-    9'b000000010,  // deadtime veto
-    9'b000000010,  // stale token
-    9'b000000000,  // invalid response
-    9'b000000000,  // duplicate return
-    9'b000000000,  // unknown return
-    9'b000000100,  // busy glitch
-    9'b000000001,  // stuck bit
-    9'b000000001,  // hot bit
-    9'b000000000,  // missing frame
-    9'b000011111,  // slip
-    9'b000011111,  // CRC error
-    9'b000000000,  // late request
-    9'b000000011  // timing
-  };
+  logic [        N_FAULTS-1:0] irq_status;
+  logic [FAULT_COUNT_BITS-1:0] timing_snap;
+  logic [FAULT_COUNT_BITS-1:0] late_snap;
 
-  logic [    PHASES-1:0] at_phase;
-  logic [PHASE_BITS-1:0] phase_copy;  // checked only
-  logic [  N_FAULTS-1:0] fault_q;
-  tt_fault_t             own_fault;
-  logic [  N_FAULTS-1:0] fault_own;
-  logic [  N_FAULTS-1:0] fault_late;
-  logic [  N_FAULTS-1:0] fault_pending_q;  // events of this crossing
-  logic [  N_FAULTS-1:0] fault_last_q;  // events of the crossing before
-  logic [  N_FAULTS-1:0] fault_commit;
-  logic [  N_FAULTS-1:0] fault_fresh_q;  // set at the last crossing end
-  logic [  N_FAULTS-1:0] irq_keep;
-  logic                  irq_q;
-
-  tt_phase_copy u_phase (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .phase_i   (phase),
-      .at_phase_o(at_phase),
-      .phase_o   (phase_copy)
+  tt_regs_irq u_irq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .phase_i         (phase),
+      .crossing_valid_i(marker.valid),
+      .crossing_end_i  (crossing_end),
+      .snapshot_i      (locked && (phase == '0) && marker.valid && marker.snap),
+      .fault_i         (fault_i),
+      .timing_count_i  (timing_count),
+      .late_count_i    (req_late_count),
+      .irq_clear_i     (irq_clear),
+      .irq_enable_i    (irq_enable_q),
+      .irq_status_o    (irq_status),
+      .timing_faults_o (timing_snap),
+      .late_requests_o (late_snap),
+      .irq_o           (irq_o)
   );
-
-  always_comb begin
-    own_fault              = '0;
-    own_fault.timing       = timing_count;
-    own_fault.late_request = req_late_count;
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < N_FAULTS; b++) begin
-      fault_own[b]  = fault_q[b] && ((OWN_PHASES[b] & at_phase) != '0);
-      fault_late[b] = fault_q[b] && ((LATE_PHASES[b] & at_phase) != '0);
-    end
-  end
-
-  assign fault_commit = fault_last_q | fault_late;
-
-  // A clear written in phase 0 spares the bits set in that cycle.
-  assign irq_keep = at_phase[0] ? fault_fresh_q : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_q         <= '0;
-      fault_pending_q <= '0;
-      fault_last_q    <= '0;
-      fault_fresh_q   <= '0;
-      irq_status_q    <= '0;
-      irq_q           <= 1'b0;
-    end else begin
-      fault_q <= fault_i | own_fault;
-      if (crossing_end) begin
-        fault_pending_q <= '0;
-        fault_last_q    <= fault_pending_q | fault_own;
-        fault_fresh_q   <= fault_commit;
-        irq_status_q    <= (irq_status_q & ~irq_clear) | fault_commit;
-      end else begin
-        fault_pending_q <= fault_pending_q | fault_own;
-        fault_last_q    <= fault_commit;
-        irq_status_q    <= irq_status_q & ~(irq_clear & ~irq_keep);
-      end
-      irq_q <= |(irq_status_q & irq_enable_q);
-    end
-  end
-
-  assign irq_o = irq_q;
-
-  // FAULT COUNTERS
-  // Timing faults and late requests are copied at phase 0 of crossing s, so the snapshot holds
-  // the strobes and writes of the crossings before s. A late write completes by phase 4 and
-  // counts two cycles later, inside its own crossing.
-  logic [FAULT_COUNT_BITS-1:0] timing_faults_q;
-  logic [FAULT_COUNT_BITS-1:0] timing_faults_d;
-  logic [FAULT_COUNT_BITS-1:0] timing_snap_q;
-  logic [FAULT_COUNT_BITS-1:0] late_requests_q;
-  logic [FAULT_COUNT_BITS-1:0] late_snap_q;
-
-  assign timing_faults_d = timing_faults_q + FAULT_COUNT_BITS'(timing_count);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      timing_faults_q <= '0;
-      timing_snap_q   <= '0;
-      late_requests_q <= '0;
-      late_snap_q     <= '0;
-    end else begin
-      timing_faults_q <= timing_faults_d;
-      if (req_late_count) begin
-        late_requests_q <= late_requests_q + 1'b1;
-      end
-      if (locked && (phase == '0) && marker.valid && marker.snap) begin
-        timing_snap_q <= timing_faults_d;
-        late_snap_q   <= late_requests_q;
-      end
-    end
-  end
 
   // READ MUX
   logic [31:0] status_word;
@@ -681,7 +567,7 @@ module tt_regs
     status_word[4]  = req_pending[REQ_SNAP];
     status_word[5]  = snap_hold_q;
     status_word[6]  = req_pending[REQ_LUMI];
-    status_word[7]  = lumi_hold_q;
+    status_word[7]  = lumi_busy;
     status_word[8]  = req_pending[REQ_PTR];
     status_word[9]  = req_pending[REQ_XID];
     status_word[10] = lumi_table_q;
@@ -693,7 +579,7 @@ module tt_regs
       OFS_ID:              read_data = ID_VALUE;
       OFS_PARAMS:          read_data = PARAMS_VALUE;
       OFS_STATUS:          read_data = status_word;
-      OFS_IRQ_STATUS:      read_data = 32'(irq_status_q);
+      OFS_IRQ_STATUS:      read_data = 32'(irq_status);
       OFS_IRQ_ENABLE:      read_data = 32'(irq_enable_q);
       OFS_XNUM:            read_data = marker.valid ? marker.xnum : '0;
       OFS_XID: begin
@@ -708,8 +594,8 @@ module tt_regs
       OFS_XID_LOAD_AT:     read_data = req_value_q[REQ_XID];
       OFS_EVT_RESET_VALUE: read_data = 32'(evt_reset_value_q);
       OFS_XID_LOAD_VALUE:  read_data = 32'(xid_load_value_q);
-      OFS_TIMING_FAULTS:   read_data = timing_snap_q;
-      OFS_LATE_REQUESTS:   read_data = late_snap_q;
+      OFS_TIMING_FAULTS:   read_data = timing_snap;
+      OFS_LATE_REQUESTS:   read_data = late_snap;
       OFS_ALIGN_LATENCY:   read_data = 32'(cfg_q.link.align_latency);
       OFS_HOT_THRESHOLD:   read_data = 32'(cfg_q.link.hot_threshold);
       OFS_LINK_CTRL:       read_data = {30'b0, cfg_q.link.stuck0_mask_en, cfg_q.link.auto_mask_en};
@@ -753,10 +639,8 @@ module tt_regs
   `TT_ASSERT(no_shadow_write_in_swap, (local_write && swap_wait_q) |-> !swap_hold_q)
   `TT_ASSERT(no_table_request_in_swap, ($rose(fwd_valid_q != '0) && table_wait_q) |-> !swap_hold_q)
   `TT_ASSERT(init_before_run, marker.run |-> init_done_i)
-  `TT_ASSERT(fault_in_known_phase, (fault_q & ~(fault_own | fault_late)) == '0)
-  `TT_ASSERT(phase_copy_in_step, marker.valid |-> (phase_copy == phase))
+  `TT_ASSERT(scrub_done_at_lumi_limit, (crossing_end && lumi_open) |-> !lumi_busy_i)
+  `TT_ASSERT(startup_pages_refused, ($rose(fwd_valid_q != '0) && startup_page) |-> marker.run)
   `TT_ASSERT_KNOWN(pready_known, pready_o)
-  `TT_ASSERT_KNOWN(irq_known, irq_o)
-  `TT_COVER(clear_spares_new_bit, (irq_clear & irq_keep) != '0)
 
 endmodule

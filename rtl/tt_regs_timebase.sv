@@ -18,10 +18,13 @@ module tt_regs_timebase
     output logic       [N_REQUESTS-1:0] req_raise_o,
     output logic                        req_late_count_o,
     output logic                        swap_soon_o,
+    output logic                        lumi_open_o,
+    output logic                        lumi_recent_o,
     // timebase
     output logic                        locked_o,
     output logic       [PHASE_BITS-1:0] phase_o,
     output logic                        crossing_end_o,
+    output logic                        run_next_o,
     output tt_marker_t                  marker_o,
     output logic       [  XID_BITS-1:0] local_xid_o,
     output logic       [  EVT_BITS-1:0] evt_addr_o,
@@ -45,6 +48,10 @@ module tt_regs_timebase
   localparam logic [PHASE_BITS-1:0] RAISE_PHASE = PHASE_BITS'(6);
   localparam logic [PHASE_BITS-1:0] PREPARE_PHASE = PHASE_BITS'(7);
   localparam logic [XNUM_BITS-1:0] SOON_XINGS = 3;
+  localparam int unsigned LUMI_GAP_BITS = 11;
+  localparam logic [LUMI_GAP_BITS-1:0] LUMI_GAP_XINGS = 11'd1024;
+  localparam logic [LUMI_GAP_BITS-1:0] LUMI_OPEN_GAP = 11'd1023;  // raise allowed next crossing
+  localparam logic [LUMI_GAP_BITS-1:0] LUMI_RECENT_XINGS = 11'd4;
 
   // PHASE LOCK
   logic                  locked_q;
@@ -82,19 +89,23 @@ module tt_regs_timebase
   end
 
   // REQUESTS
-  logic [ XNUM_BITS-1:0]                xnum_next_q;  // number of the next crossing
-  logic [ XNUM_BITS-1:0]                req_value_q;
-  logic [N_REQUESTS-1:0]                req_new_q;
-  logic [N_REQUESTS-1:0]                req_armed_q;
-  logic [N_REQUESTS-1:0]                req_raise_q;
-  logic [N_REQUESTS-1:0][XNUM_BITS-1:0] req_at_q;
-  logic [ XNUM_BITS-1:0]                req_ahead;
-  logic                                 req_late;
-  logic [N_REQUESTS-1:0]                req_hit;
-  logic                                 raise_check;
-  logic                                 req_late_count_q;
-  logic                                 swap_soon_q;
-  logic [ XNUM_BITS-1:0]                swap_ahead;
+  logic [    XNUM_BITS-1:0]                xnum_next_q;  // number of the next crossing
+  logic [    XNUM_BITS-1:0]                req_value_q;
+  logic [   N_REQUESTS-1:0]                req_new_q;
+  logic [   N_REQUESTS-1:0]                req_armed_q;
+  logic [   N_REQUESTS-1:0]                req_raise_q;
+  logic [   N_REQUESTS-1:0][XNUM_BITS-1:0] req_at_q;
+  logic [    XNUM_BITS-1:0]                req_ahead;
+  logic                                    req_late;
+  logic [   N_REQUESTS-1:0]                req_due;
+  logic [   N_REQUESTS-1:0]                req_hit;
+  logic                                    raise_check;
+  logic                                    req_late_count_q;
+  logic                                    swap_soon_q;
+  logic [    XNUM_BITS-1:0]                swap_ahead;
+  logic [LUMI_GAP_BITS-1:0]                lumi_gap_q;  // crossings since the last lumi raise
+  logic                                    lumi_open;
+  logic                                    lumi_held_q;
 
   assign req_ahead   = req_value_q - xnum_next_q;
   assign req_late    = req_ahead[XNUM_BITS-1];
@@ -103,8 +114,10 @@ module tt_regs_timebase
 
   always_comb begin
     for (int unsigned r = 0; r < N_REQUESTS; r++) begin
-      req_hit[r] = req_armed_q[r] && (req_at_q[r] == xnum_next_q);
+      req_due[r] = req_armed_q[r] && (req_at_q[r] == xnum_next_q);
     end
+    req_hit = req_due;
+    req_hit[REQ_LUMI] = (req_due[REQ_LUMI] || lumi_held_q) && lumi_open;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -147,6 +160,30 @@ module tt_regs_timebase
         req_raise_q <= req_hit;
       end else if (crossing_end) begin
         req_raise_q <= '0;
+      end
+    end
+  end
+
+  // LUMINOSITY RAISE LIMIT
+  // A luminosity request that falls due within 1024 crossings of the previous raise is held.
+  // Its crossing has passed when the limit ends, so the held flag raises it in place of the
+  // compare with the next crossing number.
+  assign lumi_open = (lumi_gap_q >= LUMI_OPEN_GAP);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lumi_gap_q  <= LUMI_GAP_XINGS;
+      lumi_held_q <= 1'b0;
+    end else begin
+      if (crossing_end && req_raise_q[REQ_LUMI]) begin
+        lumi_gap_q <= '0;
+      end else if (crossing_end && (lumi_gap_q != LUMI_GAP_XINGS)) begin
+        lumi_gap_q <= lumi_gap_q + 1'b1;
+      end
+      if (req_new_q[REQ_LUMI] || (raise_check && req_hit[REQ_LUMI])) begin
+        lumi_held_q <= 1'b0;
+      end else if (raise_check && req_due[REQ_LUMI]) begin
+        lumi_held_q <= 1'b1;
       end
     end
   end
@@ -233,6 +270,9 @@ module tt_regs_timebase
   assign req_raise_o      = req_raise_q & {N_REQUESTS{phase_q == PREPARE_PHASE}};
   assign req_late_count_o = req_late_count_q;
   assign swap_soon_o      = swap_soon_q;
+  assign lumi_open_o      = lumi_open;
+  assign lumi_recent_o    = (lumi_gap_q < LUMI_RECENT_XINGS);
+  assign run_next_o       = run_next_q;
 
   // ASSERTIONS
   `TT_ASSERT(phase_in_range, phase_q <= LAST_PHASE)
@@ -243,6 +283,13 @@ module tt_regs_timebase
                            (marker_q.xnum) + 1'b1))
   `TT_ASSERT(marker_holds, (locked_q && !crossing_end) |=> $stable(marker_q))
   `TT_ASSERT(run_stays, marker_q.run |=> marker_q.run)
+  `TT_ASSERT(run_next_leads, marker_q.run == $past(run_next_q))
+  `TT_ASSERT(lumi_held_armed, lumi_held_q |-> req_armed_q[REQ_LUMI])
+  `TT_ASSERT(lumi_raise_spaced, (crossing_end && req_raise_q[REQ_LUMI]) |-> lumi_open)
+  `TT_ASSERT(lumi_gap_in_range, lumi_gap_q <= LUMI_GAP_XINGS)
   `TT_ASSERT_KNOWN(marker_known, marker_q)
+
+  // COVER POINTS
+  `TT_COVER(lumi_raise_held, raise_check && req_due[REQ_LUMI] && !lumi_open)
 
 endmodule

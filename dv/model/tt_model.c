@@ -23,9 +23,10 @@
 #define RECORD_RING 1024
 #define EVENT_LIMIT 256
 #define COUNT48 0xFFFFFFFFFFFFull
-#define SWAP_BUSY_LIMIT 64
-#define SNAP_BUSY_LIMIT 64
+#define SWAP_BUSY_LIMIT 60
+#define SNAP_BUSY_LIMIT 60
 #define LUMI_BUSY_LIMIT 1024
+#define LUMI_SWAP_SPACING 1024
 
 typedef uint64_t word_t[WORD_LIMBS];
 
@@ -495,7 +496,10 @@ void tt_model_response(long long tdata64) {
 }
 
 void tt_model_return(int source, int tdata32) {
-  if (m.q < INIT_XINGS) protocol_error("return accepted in the start-up interval");
+  if (m.q < INIT_XINGS) {
+    protocol_error("return accepted in the start-up interval");
+    return;
+  }
   if (m.return_count >= 2) protocol_error("third return accepted in one crossing");
   if (m.return_count < 8) {
     m.returns[m.return_count].source = source & 3;
@@ -1075,12 +1079,23 @@ static uint32_t fault_bits(const counters_t *before, const counters_t *after) {
 }
 
 /* NEXT CROSSING MARKER */
+
+/* A luminosity swap is held until 1024 crossings after the previous one, except the first
+   after reset. Late requests are held the same way. */
+static int64_t raise_crossing(int index) {
+  int64_t at = m.request[index].raise_at;
+  int64_t previous = m.lumi_swaps[0];
+  if (index == REQ_LUMI_SWAP && previous >= 0 && at < previous + LUMI_SWAP_SPACING)
+    at = previous + LUMI_SWAP_SPACING;
+  return at;
+}
+
 static void next_marker(int64_t next) {
   const marker_t *previous = &m.marker[ring(next - 1)];
   marker_t *mk = &m.marker[ring(next)];
   int raised[REQUESTS];
   for (int r = 0; r < REQUESTS; r++) {
-    raised[r] = m.request[r].armed && m.request[r].raise_at == next;
+    raised[r] = m.request[r].armed && raise_crossing(r) <= next;
     if (raised[r]) m.request[r].armed = 0;
   }
 
@@ -1531,6 +1546,14 @@ static regread_t decode_lumi(uint32_t addr) {
   return r;
 }
 
+/* Token and luminosity pages end every access with pslverr until crossing 1024, also before
+   the lock. */
+static int refused(uint32_t address) {
+  uint32_t page = address / TT_PAGE_SIZE;
+  return m.q < INIT_XINGS &&
+         (page == TT_PAGE_TOKEN / TT_PAGE_SIZE || page >= TT_PAGE_LUMI / TT_PAGE_SIZE);
+}
+
 /* Registers of absent channels and classes are mapped and read as zero. */
 static regread_t decode(uint32_t addr) {
   regread_t unmapped = {UNMAPPED, EXACT, 0, 0};
@@ -1573,7 +1596,7 @@ int tt_model_apb_read(int addr, int *data) {
   regread_t r = decode(address);
   int e;
   *data = 0;
-  if (r.access == UNMAPPED) return 2;
+  if (r.access == UNMAPPED || refused(address)) return 2;
   if (r.access == WO) return 1;
 
   int known = settled(r.predict);
@@ -1648,7 +1671,7 @@ int tt_model_apb_write_strobe(int addr, int data, int strobe) {
   uint32_t *field;
   int i;
   if (r.access == UNMAPPED || r.access == RO || r.access == RC) return 1;
-  if ((strobe & 0xF) != 0xF) return 1;
+  if ((strobe & 0xF) != 0xF || refused(address)) return 1;
 
   if ((field = cfg_field(address, &field_mask)) != NULL) {
     *field = value & field_mask;

@@ -30,7 +30,9 @@ void tt_model_record_taken(void);
    still show either copy (snapshot, luminosity swap, rate-monitor window end), and 2 when
    pslverr is expected. tt_model_read_care gives the bits of the last read that are compared
    (STATUS busy bits are left out while a copy may still run).
-   tt_model_apb_write is the strobe 0xF case of tt_model_apb_write_strobe. */
+   tt_model_apb_write is the strobe 0xF case of tt_model_apb_write_strobe. A RECLAIM write is
+   passed to tt_model_return as source 3 only when its write call predicts no pslverr, because
+   it is refused before crossing 1024. */
 int tt_model_apb_write(int addr, int data);
 int tt_model_apb_write_strobe(int addr, int data, int strobe);
 int tt_model_apb_read(int addr, int *data);

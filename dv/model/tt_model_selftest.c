@@ -470,19 +470,120 @@ static void test_lumi(void) {
   /* one bin across a swap, then an idle interval */
   tb.lumi = 7;
   tb.pol = 3;
-  write_ok(TT_LUMI_SWAP_AT, 1250);
-  run_to(1260);
+  write_ok(TT_LUMI_SWAP_AT, 2250);
+  run_to(2260);
   tb.lumi = 0;
-  CHECK(read48(TT_LUMI_BIN(3)) == 7u * 41u, "bin 3 over crossings 1209 to 1249: %llu",
+  CHECK(read48(TT_LUMI_BIN(3)) == 7u * 1041u, "bin 3 over crossings 1209 to 2249: %llu",
         (unsigned long long)read48(TT_LUMI_BIN(3)));
-  write_ok(TT_LUMI_SWAP_AT, 1400);
-  run_to(1410);
-  CHECK(read48(TT_LUMI_BIN(3)) == 7u * 9u, "bin 3 over crossings 1250 to 1258: %llu",
+  write_ok(TT_LUMI_SWAP_AT, 3400);
+  run_to(3410);
+  CHECK(read48(TT_LUMI_BIN(3)) == 7u * 9u, "bin 3 over crossings 2250 to 2258: %llu",
         (unsigned long long)read48(TT_LUMI_BIN(3)));
-  CHECK(read48(TT_LUMI_BIN(1)) == 0, "bin 1 was not hit since 1250");
-  write_ok(TT_LUMI_SWAP_AT, 1500);
-  run_to(1510);
-  CHECK(read48(TT_LUMI_BIN(3)) == 0, "bin 3 idle from 1400 to 1499");
+  CHECK(read48(TT_LUMI_BIN(1)) == 0, "bin 1 was not hit since 2250");
+  write_ok(TT_LUMI_SWAP_AT, 4500);
+  run_to(4510);
+  CHECK(read48(TT_LUMI_BIN(3)) == 0, "bin 3 idle from 3400 to 4499");
+}
+
+/* LUMINOSITY SWAP SPACING */
+/* Bit 7 is left out of the compare from crossing s+4 to s+1023 of the latest swap. */
+static void status_at(int64_t q, uint32_t expect, int busy_open) {
+  run_to(q);
+  uint32_t status = read_ok(TT_STATUS);
+  uint32_t care = (uint32_t)tt_model_read_care();
+  uint32_t want_care = busy_open ? ~TT_STATUS_LUMI_BUSY : 0xFFFFFFFFu;
+  CHECK(care == want_care && (status & care) == (expect & care),
+        "crossing %lld: STATUS %08x compared %08x, expected %08x compared %08x", (long long)q, status, care,
+        expect, want_care);
+}
+
+static void bin_at(int64_t q, uint64_t expect) {
+  run_to(q);
+  uint64_t sum = read48(TT_LUMI_BIN(0));
+  CHECK(sum == expect, "crossing %lld: bin 0 %llu, expected %llu", (long long)q, (unsigned long long)sum,
+        (unsigned long long)expect);
+}
+
+/* Every running crossing adds 1 to bin 0, so a frozen table holds its running crossings. */
+static void test_lumi_spacing(void) {
+  const uint32_t locked = TT_STATUS_LOCKED, running = TT_STATUS_RUNNING;
+  const uint32_t pending = TT_STATUS_LUMI_SWAP_PENDING, busy = TT_STATUS_LUMI_BUSY, table = TT_STATUS_LUMI_TABLE;
+  start(4, 16, 256, 4);
+  tb.lumi = 1;
+  int data;
+
+  /* first swap after reset, inside the start-up interval */
+  run_to(3);
+  write_ok(TT_LUMI_SWAP_AT, 8);
+  status_at(7, locked | pending, 0);
+  status_at(8, locked | busy | table, 0);
+
+  /* due 10 crossings after the raise at 8, held to 1032 */
+  run_to(10);
+  write_ok(TT_LUMI_SWAP_AT, 18);
+  status_at(11, locked | pending | busy | table, 0);
+  status_at(12, locked | pending | table, 1);
+  status_at(18, locked | pending | table, 1);
+  status_at(1024, locked | running | pending | table, 1);
+  CHECK(tt_model_apb_read((int)TT_LUMI_BIN(0), &data) == 1 && data == 0, "bin 0 before the held swap");
+  status_at(1031, locked | running | pending | table, 1);
+  status_at(1032, locked | running | busy, 0);
+  run_to(1035);
+  CHECK(tt_model_apb_read((int)TT_LUMI_BIN(0), &data) == 0, "bin 0 predicted in crossing s+3");
+  bin_at(1036, 8);
+
+  /* due exactly 1024 after the raise at 1032 */
+  run_to(1040);
+  write_ok(TT_LUMI_SWAP_AT, 2056);
+  status_at(2055, locked | running | pending, 1);
+  status_at(2056, locked | running | busy | table, 0);
+  bin_at(2060, 1024);
+
+  /* due after the limit, raised at its own crossing */
+  write_ok(TT_LUMI_SWAP_AT, 3100);
+  status_at(3079, locked | running | pending | table, 1);
+  status_at(3080, locked | running | pending | table, 0);
+  status_at(3099, locked | running | pending | table, 0);
+  status_at(3100, locked | running | busy, 0);
+  bin_at(3104, 1044);
+
+  /* late inside the limit, held to 4124 and counted */
+  run_to(3110);
+  write_ok(TT_LUMI_SWAP_AT, 3000);
+  status_at(3111, locked | running | pending, 1);
+  CHECK((read_ok(TT_IRQ_STATUS) & TT_IRQ_LATE_REQUEST) == 0, "late bit in crossing 3111");
+  run_to(3112);
+  CHECK(read_ok(TT_IRQ_STATUS) & TT_IRQ_LATE_REQUEST, "late bit in crossing 3112");
+  run_to(3120);
+  write_ok(TT_SNAP_AT, 3121);
+  run_to(3125);
+  CHECK(read_ok(TT_LATE_REQUESTS) == 1, "late requests %u", read_ok(TT_LATE_REQUESTS));
+  CHECK(read_ok(TT_LUMI_SWAP_AT) == 3000, "LUMI_SWAP_AT read back %u", read_ok(TT_LUMI_SWAP_AT));
+  status_at(4123, locked | running | pending, 1);
+  status_at(4124, locked | running | busy | table, 0);
+  bin_at(4128, 1024);
+
+  /* a held request moved later by a second write */
+  run_to(4130);
+  write_ok(TT_LUMI_SWAP_AT, 4140);
+  status_at(4140, locked | running | pending | table, 1);
+  run_to(4200);
+  write_ok(TT_LUMI_SWAP_AT, 6000);
+  status_at(5148, locked | running | pending | table, 0);
+  status_at(5999, locked | running | pending | table, 0);
+  status_at(6000, locked | running | busy, 0);
+  bin_at(6004, 1876);
+
+  /* a request moved earlier by a second write, still held */
+  run_to(6010);
+  write_ok(TT_LUMI_SWAP_AT, 6500);
+  run_to(6020);
+  write_ok(TT_LUMI_SWAP_AT, 6030);
+  status_at(6500, locked | running | pending, 1);
+  status_at(7023, locked | running | pending, 1);
+  status_at(7024, locked | running | busy | table, 0);
+  bin_at(7028, 1024);
+  CHECK(tt_model_protocol_errors() == 0, "protocol errors %d", tt_model_protocol_errors());
 }
 
 /* HISTORY WINDOWS AND CREDIT */
@@ -1020,7 +1121,9 @@ static void test_live(void) {
   tt_model_early_cycle(-1, 0);
   CHECK(read_ok(TT_STATUS) == 0, "STATUS before the lock %08x", read_ok(TT_STATUS));
   CHECK(read_ok(TT_XNUM) == 0 && read_ok(TT_XID) == 0, "XNUM and XID before crossing 0");
-  CHECK(read_ok(TT_FREE_COUNT) == 255 && read_ok(TT_ALLOCATED_COUNT) == 1, "counts after initialisation");
+  int data;
+  CHECK(tt_model_apb_read((int)TT_FREE_COUNT, &data) == 2 && tt_model_apb_read((int)TT_ALLOCATED_COUNT, &data) == 2,
+        "token counts read before the lock");
   tt_model_early_cycle(0, 0);
   CHECK(read_ok(TT_STATUS) == 0, "locked in the cycle of the locking strobe");
   tt_model_early_cycle(1, 0);
@@ -1324,9 +1427,70 @@ static void test_rate(void) {
   check_events(WINDOW_END(2) + 9, 1, 1, 1, 2, 1);
 }
 
+/* START-UP ACCESS */
+static void refused_at_phase(int phase) {
+  int data = -1;
+  if (phase != 8) return;
+  CHECK(tt_model_apb_read((int)TT_FREE_COUNT, &data) == 2 && data == 0, "FREE_COUNT in crossing 1023");
+  CHECK(tt_model_apb_read((int)TT_STALE, &data) == 2, "STALE in crossing 1023");
+  CHECK(tt_model_apb_write((int)TT_RECLAIM, 0x1000) == 1, "RECLAIM in crossing 1023");
+  CHECK(tt_model_apb_read((int)TT_INPUT_COUNT(0), &data) == 2, "INPUT_COUNT in crossing 1023");
+  CHECK(tt_model_apb_write((int)TT_INPUT_COUNT(0), 1) == 1, "INPUT_COUNT written in crossing 1023");
+  CHECK(tt_model_apb_read((int)TT_LUMI_BIN(0), &data) == 2, "LUMI_BIN in crossing 1023");
+  CHECK(tt_model_apb_write((int)TT_LUMI_BIN(0), 1) == 1, "LUMI_BIN written in crossing 1023");
+  CHECK(read_ok(TT_STATUS) == TT_STATUS_LOCKED, "STATUS in crossing 1023");
+  CHECK(tt_model_protocol_errors() == 0, "protocol errors before the refused reclaim");
+  tt_model_return(TT_RET_SOURCE_RECLAIM, 0x1000);
+  CHECK(tt_model_protocol_errors() == 1, "reclaim in crossing 1023 not flagged");
+}
+
+static void test_startup(void) {
+  start(4, 16, 256, 4);
+  int data = -1;
+
+  /* before the lock and before crossing 0 */
+  tt_model_early_cycle(-1, 0);
+  CHECK(tt_model_apb_read((int)TT_ALLOCATED_COUNT, &data) == 2 && data == 0, "ALLOCATED_COUNT before the lock");
+  CHECK(tt_model_apb_write((int)TT_RECLAIM, 0x1000) == 1, "RECLAIM before the lock");
+  CHECK(tt_model_apb_read((int)TT_LUMI_BIN(9), &data) == 2, "LUMI_BIN before the lock");
+  for (int phase = 0; phase < 9; phase++) tt_model_early_cycle(phase, 0);
+  CHECK(tt_model_apb_read((int)TT_INPUT_COUNT(1) + (int)TT_HIGH_WORD, &data) == 2, "INPUT_COUNT before crossing 0");
+  CHECK(read_ok(TT_RESP_OCCUPANCY) == 0 && read_ok(TT_HIST_OCCUPANCY) == 0 && read48(TT_RAW(0)) == 0,
+        "pages 3, 5 and 6 before crossing 0");
+
+  /* last cycle of crossing 1023, with a return the block could not have taken */
+  run_to(1023);
+  phased_crossing(refused_at_phase);
+  CHECK(tb.now == 1024, "crossing %lld", (long long)tb.now);
+
+  /* first cycle of crossing 1024 */
+  CHECK(read_ok(TT_STATUS) == (TT_STATUS_LOCKED | TT_STATUS_RUNNING), "STATUS in crossing 1024");
+  CHECK(read_ok(TT_FREE_COUNT) == 255 && read_ok(TT_ALLOCATED_COUNT) == 1, "token counts in crossing 1024");
+  CHECK(tt_model_apb_read((int)TT_STALE, &data) == 1 && data == 0, "STALE in crossing 1024");
+  CHECK(read48(TT_INPUT_COUNT(0)) == 0, "INPUT_COUNT in crossing 1024");
+  CHECK(read48(TT_LUMI_BIN(0)) == 0, "LUMI_BIN in crossing 1024");
+  CHECK(tt_model_apb_write((int)TT_INPUT_COUNT(0), 1) == 1, "INPUT_COUNT written in crossing 1024");
+  CHECK(tt_model_apb_write((int)TT_LUMI_BIN(0), 1) == 1, "LUMI_BIN written in crossing 1024");
+  CHECK(tt_model_apb_write((int)TT_RECLAIM, 0x2000) == 0, "RECLAIM refused in crossing 1024");
+  tt_model_return(TT_RET_SOURCE_RECLAIM, 0x2000);
+
+  /* Token 2 is unknown, classified in step 3 of 1025 and flagged from 1027 on. */
+  run_to(1026);
+  CHECK(read_ok(TT_FREE_COUNT) == 255 && read_ok(TT_ALLOCATED_COUNT) == 1, "token counts in crossing 1026");
+  CHECK((read_ok(TT_IRQ_STATUS) & TT_IRQ_UNKNOWN_RETURN) == 0, "unknown return bit in crossing 1026");
+  run_to(1027);
+  CHECK(read_ok(TT_IRQ_STATUS) & TT_IRQ_UNKNOWN_RETURN, "unknown return bit in crossing 1027");
+  snapshot_now();
+  CHECK(read_ok(TT_RET_UNKNOWN(TT_RET_SOURCE_RECLAIM)) == 1 && read_ok(TT_RET_VALID(TT_RET_SOURCE_RECLAIM)) == 0 &&
+            read_ok(TT_RET_DUPLICATE(TT_RET_SOURCE_RECLAIM)) == 0,
+        "reclaim counters %u %u %u", read_ok(TT_RET_UNKNOWN(TT_RET_SOURCE_RECLAIM)),
+        read_ok(TT_RET_VALID(TT_RET_SOURCE_RECLAIM)), read_ok(TT_RET_DUPLICATE(TT_RET_SOURCE_RECLAIM)));
+}
+
 /* REGISTER MAP EDGES */
 static void test_register_edges(void) {
   start(8, 32, 1024, 16);
+  run_to(1024);
   int data;
 
   /* unaligned addresses */
@@ -1468,6 +1632,8 @@ int main(void) {
   test_responses();
   test_marker();
   test_lumi();
+  test_lumi_spacing();
+  test_startup();
   test_history();
   test_link();
   test_busy();

@@ -5,7 +5,8 @@ module tt_tb;
 
   localparam int unsigned HALF_PERIOD = 1389;  // 360 MHz
   localparam int unsigned RING = 65536;  // crossings kept for the ID checks
-  localparam int unsigned APB_WAIT_LIMIT = 20000;  // longer than the start-up interval
+  localparam int unsigned APB_WAIT_LIMIT = 576;  // 64 crossings, setup to completing cycle
+  localparam int unsigned LUMI_BIN_WAIT = 26;  // low word of a luminosity bin
   localparam int unsigned LOG2_TOKENS = $clog2(N_TOKENS);
 
   // DUT PORTS
@@ -145,6 +146,7 @@ module tt_tb;
   `include "tt_tb_tests_requests.svh"
   `include "tt_tb_tests_closure.svh"
   `include "tt_tb_tests_rows.svh"
+  `include "tt_tb_tests_access.svh"
 
   // ERRORS AND END OF TEST
   function automatic void fail(string message);
@@ -173,6 +175,7 @@ module tt_tb;
              apb_reads_predicted, apb_reads, apb_reads_live, apb_reads_either, apb_writes);
     $display("FIGURE irq_o compared with the model in %0d cycles, high in %0d", irq_cycles,
              irq_high_cycles);
+    print_wait_figure();
     $display("FIGURE crossings run: %0d, Initiates seen: %0d, resets: %0d", q + 1, initiates_seen,
              reset_count);
     print_spec_figures();

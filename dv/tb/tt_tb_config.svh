@@ -177,18 +177,42 @@
     apb_write(addr, 32'(crossing));
   endtask
 
+  function automatic longint later_of(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  // Crossing from which none of the bits may read one: the raise of each request still
+  // pending, then the busy bounds after it.
+  function automatic longint status_clear_by(logic [31:0] bits);
+    longint by;
+    by = q;
+    if (bits[ST_SWAP_PENDING] && swap_pending) by = later_of(by, swap_raise);
+    if (bits[ST_SWAP_BUSY]) by = later_of(by, (swap_pending ? swap_raise : last_swap_raised) + SWAP_BUSY_XINGS);
+    if (bits[ST_SNAP_PENDING] && snap_pending) by = later_of(by, snap_raise);
+    if (bits[ST_SNAP_BUSY]) by = later_of(by, (snap_pending ? snap_raise : last_snap_raised) + SWAP_BUSY_XINGS);
+    if (bits[ST_LUMI_PENDING] && lumi_pending) by = later_of(by, lumi_raise);
+    if (bits[ST_LUMI_BUSY]) by = later_of(by, (lumi_pending ? lumi_raise : last_lumi_raised) + LUMI_BUSY_XINGS);
+    if (bits[ST_PTR_PENDING] && ptr_pending) by = later_of(by, ptr_raise);
+    if (bits[ST_XID_PENDING] && xid_pending) by = later_of(by, xid_raise);
+    return by;
+  endfunction
+
   task automatic wait_status_clear(input logic [31:0] bits);
     logic [31:0] status;
-    int          polls;
-    polls = 0;
     do begin
       apb_read(REG_STATUS, status);
-      polls++;
-      if (polls > 2000) begin
-        fail($sformatf("STATUS bits %08h still set: %08h", bits, status));
+      if ((status & bits) != 0 && q > status_clear_by(bits)) begin
+        fail($sformatf("STATUS bits %08h still set in crossing %0d, clear from crossing %0d on: %08h",
+                       bits, q, status_clear_by(bits), status));
         return;
       end
     end while ((status & bits) != 0);
+  endtask
+
+  // Waits until a luminosity swap requested this many crossings ahead is not held back by the
+  // previous one.
+  task automatic wait_lumi_spacing(input longint ahead);
+    if (lumi_swaps_raised > 0) wait_until_crossing(last_lumi_raised + LUMI_SWAP_SPACING - ahead);
   endtask
 
   // configuration swap as soon as software can have it

@@ -125,13 +125,83 @@
   bit          apb_result_aborted[int];
   int          apb_state = APB_IDLE;
   bit          apb_completed = 1'b0;
-  int          apb_wait = 0;
+  int          apb_wait = 0;  // access cycles with pready_o low
+  bit          apb_wait_reported = 1'b0;
   int          apb_gap_pct = 30;
   longint      apb_setup_crossing = -1;  // of the latest access
 
   // what the first cycle after a reset presented
   bit          release_apb = 1'b0;
   bit          release_stream = 1'b0;
+
+  // ACCESS WAITS
+  // Longest wait of an access, in cycles from its setup cycle to its completing cycle.
+  // Longest wait of each kind of access, from the table of section "Access waits" of the
+  // interface specification
+  function automatic int access_wait_limit(bit write, logic [15:0] addr);
+    logic [3:0]  page;
+    logic [11:0] offset;
+    int          limit;
+    bit          startup;
+    page = addr[15:12];
+    offset = addr[11:0];
+    startup = (q < INIT_XINGS);
+    case (page)
+      4'd0: begin
+        if (!write) limit = 5;
+        else if (offset == 12'h040 || offset == 12'h044 || offset >= 12'h100) limit = APB_WAIT_LIMIT;
+        else limit = 7;
+      end
+      4'd1: limit = 10;
+      4'd2: begin
+        if (write && offset == 12'h080) limit = APB_WAIT_LIMIT;
+        else if (offset == 12'h084) limit = 23;
+        else limit = 17;
+        if (startup && limit < 18) limit = 18;
+      end
+      4'd3: begin
+        if (write && offset < 12'h100) limit = APB_WAIT_LIMIT;
+        else if (!write && offset >= 12'h100 && offset < 12'h500 && offset[2:0] == 3'd0)
+          limit = APB_WAIT_LIMIT;
+        else limit = 4;
+        if (startup && limit < 66) limit = 66;
+      end
+      4'd4: limit = (write && offset == 12'h000) ? APB_WAIT_LIMIT : 7;
+      4'd5: begin
+        limit = (offset < 12'h400) ? APB_WAIT_LIMIT : 5;
+        if (startup && limit < 134) limit = 134;
+      end
+      4'd6: limit = 6;
+      4'd7: limit = 4;
+      default: limit = (offset[2:0] == 3'd0) ? LUMI_BIN_WAIT : 4;
+    endcase
+    return limit;
+  endfunction
+
+  int          wait_longest = 0;
+  logic [15:0] wait_longest_addr = '0;
+  bit          wait_longest_write = 1'b0;
+  longint      wait_checks = 0;
+  longint      startup_refusals = 0;  // token and luminosity accesses refused before crossing 1024
+
+  function automatic void check_access_wait(bit write, logic [15:0] addr, int cycles);
+    wait_checks++;
+    if (cycles > wait_longest) begin
+      wait_longest = cycles;
+      wait_longest_addr = addr;
+      wait_longest_write = write;
+    end
+    if (cycles > access_wait_limit(write, addr)) begin
+      fail($sformatf("APB %0s of 0x%04h completed %0d cycles after its setup, its limit is %0d",
+                     write ? "write" : "read", addr, cycles, access_wait_limit(write, addr)));
+    end
+  endfunction
+
+  function automatic void print_wait_figure();
+    $display("FIGURE APB waits: %0d accesses checked against their limit, longest %0d cycles from setup to completion (%0s of 0x%04h), %0d token or luminosity accesses refused before crossing %0d",
+             wait_checks, wait_longest, wait_longest_write ? "write" : "read", wait_longest_addr,
+             startup_refusals, INIT_XINGS);
+  endfunction
 
   // RESET CONTROL
   function automatic void on_reset_assert();
@@ -463,6 +533,7 @@
     pprot_i = 3'(rnd(8));
     apb_state = APB_SETUP;
     apb_wait = 0;
+    apb_wait_reported = 1'b0;
     apb_setup_crossing = q;
   endfunction
 
@@ -482,9 +553,12 @@
           end
         end else begin
           apb_wait++;
-          if (apb_wait > APB_WAIT_LIMIT) begin
-            fail($sformatf("APB access to 0x%04h waited %0d cycles", paddr_i, apb_wait));
-            apb_wait = 0;
+          if (apb_wait >= access_wait_limit(apb_queue[0].write, apb_queue[0].addr) &&
+              !apb_wait_reported) begin
+            fail($sformatf("APB %0s of 0x%04h not completed %0d cycles after its setup, its limit is %0d",
+                           apb_queue[0].write ? "write" : "read", apb_queue[0].addr, apb_wait,
+                           access_wait_limit(apb_queue[0].write, apb_queue[0].addr)));
+            apb_wait_reported = 1'b1;
           end
           return;
         end

@@ -358,30 +358,70 @@
     previous_cmd[0] = 4'(command);
   endfunction
 
+  // COMPLETED ACCESSES KEPT FOR DIRECTED CHECKS
+  typedef struct {
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] data;  // written or read
+    bit          err;
+    bit          locked;
+    longint      crossing;
+    int          phase;
+    int          wait_cycles;  // setup cycle to completing cycle
+  } apb_done_t;
+
+  bit        apb_log_on = 1'b0;
+  apb_done_t apb_log[$];
+  bit        apb_reclaim_taken = 1'b0;  // by the access completed last
+
   // APB COMPLETION
   function automatic void apb_complete();
     apb_req_t    request;
+    apb_done_t   done;
     int          predicted;
     int          model_data;
     bit          expect_err;
+    bit          refused;
     request = apb_queue.pop_front();
     apb_completions++;
     apb_completed = 1'b1;
     apb_result_data[request.id] = prdata_o;
     apb_result_err[request.id] = pslverr_o;
     apb_result_aborted[request.id] = 1'b0;
+    apb_reclaim_taken = 1'b0;
+    check_access_wait(request.write, request.addr, apb_wait + 1);
+    if (apb_log_on) begin
+      done.write = request.write;
+      done.addr = request.addr;
+      done.data = request.write ? request.data : prdata_o;
+      done.err = pslverr_o;
+      done.locked = locked;
+      done.crossing = q;
+      done.phase = phase;
+      done.wait_cycles = apb_wait + 1;
+      apb_log.push_back(done);
+    end
+
+    // Start-up access: token and luminosity pages refuse everything until crossing 1024.
+    refused = refused_until_running(request.addr) && !(locked && q >= INIT_XINGS);
+    if (refused) startup_refusals++;
     if (request.write) begin
       apb_writes++;
-      if (request.addr == 16'(REG_RECLAIM) && request.strb == 4'hF) begin
+      expect_err = tt_model_apb_write_strobe(int'(request.addr), int'(request.data),
+                                             int'(request.strb)) != 0;
+      if (request.strb != 4'hF && !expect_err) begin
+        fail($sformatf("model accepts a write to 0x%04h with pstrb %b", request.addr, request.strb));
+      end
+      if (refused && !expect_err) begin
+        fail($sformatf("model takes a write to 0x%04h completed in start-up crossing %0d, which must be refused",
+                       request.addr, q));
+      end
+
+      // A reclaim goes to the model as a return only when it is taken.
+      if (request.addr == 16'(REG_RECLAIM) && !expect_err) begin
         tt_model_return(3, int'(request.data));
         note_return(request.data, 3);
-        expect_err = 1'b0;
-      end else begin
-        expect_err = tt_model_apb_write_strobe(int'(request.addr), int'(request.data),
-                                               int'(request.strb)) != 0;
-        if (request.strb != 4'hF && !expect_err) begin
-          fail($sformatf("model accepts a write to 0x%04h with pstrb %b", request.addr, request.strb));
-        end
+        apb_reclaim_taken = 1'b1;
       end
       if (pslverr_o != expect_err) begin
         fail($sformatf("APB write 0x%04h = %08h (pstrb %b): pslverr %0d, expected %0d", request.addr,
@@ -392,9 +432,20 @@
       apb_reads++;
       predicted = tt_model_apb_read(int'(request.addr), model_data);
       expect_err = predicted == 2;
+      if (refused && !expect_err) begin
+        fail($sformatf("model predicts a read of 0x%04h completed in start-up crossing %0d taken, it must be refused",
+                       request.addr, q));
+      end
       if (pslverr_o != expect_err) begin
         fail($sformatf("APB read 0x%04h: pslverr %0d, expected %0d", request.addr, pslverr_o,
                        expect_err));
+      end
+      if (refused) begin
+        if (prdata_o != '0) begin
+          fail($sformatf("refused read of 0x%04h in start-up crossing %0d returns %08h, not zero",
+                         request.addr, q, prdata_o));
+        end
+        return;
       end
       if (predicted == 1) begin
         logic [31:0] care;
@@ -475,7 +526,7 @@
       end
       REG_LUMI_SWAP_AT: begin
         lumi_pending = 1'b1;
-        lumi_raise = raise;
+        lumi_raise = spaced_lumi_raise(raise);
       end
       REG_XID_LOAD_AT: begin
         xid_pending = 1'b1;
@@ -666,12 +717,10 @@
 
       // register accesses
       if (psel_i && penable_i && pready_o && apb_state == APB_ACCESS) begin
-        if (pwrite_i && paddr_i == 16'(REG_RECLAIM) && pstrb_i == 4'hF) begin
+        apb_complete();
+        if (apb_reclaim_taken) begin
           returns_this_cycle++;
-          apb_complete();
           check_single_return();
-        end else begin
-          apb_complete();
         end
       end
 

@@ -189,6 +189,16 @@ package tt_tb_pkg;
 
   localparam int unsigned ID_VALUE = 'h54540100;
 
+  // TIMING RULES
+  localparam longint LUMI_SWAP_SPACING = 1024;  // crossings between two luminosity swaps
+  localparam longint SWAP_BUSY_XINGS = 60;  // swap and snapshot busy never from s+60 on
+  localparam longint LUMI_BUSY_XINGS = 1024;
+
+  // Token and luminosity pages refuse every access before the first running crossing.
+  function automatic bit refused_until_running(logic [15:0] addr);
+    return addr[15:12] == 4'd4 || addr[15:12] >= 4'd7;
+  endfunction
+
   // COMMAND WORD FIELDS
   function automatic int unsigned cmd_of(logic [63:0] word);
     return int'(word[63:60]);

@@ -153,6 +153,15 @@
     record_notes.delete();
   endfunction
 
+  // A luminosity swap due earlier than 1024 crossings after the previous one, or late, is
+  // raised at that crossing. The first one after a reset is not held.
+  function automatic longint spaced_lumi_raise(longint raise);
+    if (lumi_swaps_raised > 0 && raise < last_lumi_raised + LUMI_SWAP_SPACING) begin
+      return last_lumi_raised + LUMI_SWAP_SPACING;
+    end
+    return raise;
+  endfunction
+
   // CROSSING START
   // Called once the raises of crossing q are known and before any cycle of it is sampled.
   function automatic void spec_crossing_start(bit swap_now, bit snap_now, bit lumi_now,
@@ -336,6 +345,13 @@
     if (last_swap_raised < 0) status_bit(data, ST_SWAP_BUSY, 1'b0, "no swap since reset");
     if (last_snap_raised < 0) status_bit(data, ST_SNAP_BUSY, 1'b0, "no snapshot since reset");
     if (last_lumi_raised < 0) status_bit(data, ST_LUMI_BUSY, 1'b0, "no luminosity swap since reset");
+    if (lumi_swaps_raised > 0 && q >= last_lumi_raised + 1 && q <= last_lumi_raised + 3) begin
+      status_bit(data, ST_LUMI_BUSY, 1'b1, $sformatf("luminosity swap raised at %0d", last_lumi_raised));
+    end
+    if (lumi_swaps_raised > 0 && q >= last_lumi_raised + LUMI_BUSY_XINGS &&
+        !(lumi_pending && lumi_raise <= q + 1)) begin
+      status_bit(data, ST_LUMI_BUSY, 1'b0, $sformatf("scrub of the luminosity swap at %0d", last_lumi_raised));
+    end
     if (q >= last_lumi_raised + 3 && !(lumi_pending && lumi_raise <= q + 1)) begin
       status_bit(data, ST_LUMI_TABLE, 1'(lumi_swaps_raised % 2),
                  $sformatf("%0d luminosity swaps since reset", lumi_swaps_raised));

@@ -92,6 +92,7 @@
 
   task automatic stale_poller();
     logic [31:0] data;
+    wait_until_crossing(INIT_XINGS);
     forever begin
       wait_crossings(150);
       for (int i = 0; i < STALE_DEPTH; i++) begin
@@ -827,6 +828,7 @@
     read_bins(16'h80, 16);
 
     // one bin across a swap
+    wait_lumi_spacing(10);
     at = q + 10;
     for (int i = -3; i <= 4; i++) plan_pol(at + i, 5);
     request_at(REG_LUMI_SWAP_AT, at);
@@ -849,6 +851,7 @@
     end
 
     // snapshot, configuration swap and luminosity swap on a trigger crossing
+    wait_lumi_spacing(16);
     at = q + 16;
     fire_at(at, 0);
     write_factor(1, 3);

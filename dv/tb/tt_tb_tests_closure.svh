@@ -83,9 +83,14 @@
     request_write_cycle[index] = edge_cycle;
     request_raise[index] = raise;
 
-    // A luminosity swap not yet raised is replaced.
+    // A luminosity swap not yet raised is replaced, and one due within 1024 crossings of the
+    // previous swap is held until then.
     if (index == 2) begin
       if (lumi_raise_list.size() > 0 && lumi_raise_list[$] > crossing) void'(lumi_raise_list.pop_back());
+      if (lumi_raise_list.size() > 0 && raise < lumi_raise_list[$] + LUMI_SWAP_SPACING) begin
+        raise = lumi_raise_list[$] + LUMI_SWAP_SPACING;
+      end
+      request_raise[index] = raise;
       lumi_raise_list.push_back(raise);
     end
   endfunction

@@ -279,6 +279,7 @@
   // Class 0 fires in crossings s-1 and s. A swap at s gives class 0 a new DAQ command and mask.
   task automatic meet_flag_on_trigger(input bit swap, input bit snapshot, input bit lumi_swap);
     longint at;
+    if (lumi_swap) wait_lumi_spacing(16);
     at = q + 16;
     fire_at(at - 1, 0);
     fire_at(at, 0);

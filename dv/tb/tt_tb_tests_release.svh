@@ -320,6 +320,7 @@
     scrub_last = -1;
     initiates_before = initiates_seen;
     for (int round = 0; round < 3; round++) begin
+      wait_lumi_spacing(6);
       at = q + 6;
       request_at(REG_LUMI_SWAP_AT, at);
       wait_until_crossing(at + 4);
@@ -340,7 +341,9 @@
     read_initiates = initiates_seen - initiates_before;
     if (read_initiates == 0) fail("no Initiate while the luminosity table was read");
 
-    // a swap request written while the scrub runs waits for it
+    // A swap request written while the scrub runs completes without waiting for it, and the
+    // swap is held until 1024 crossings after the previous one.
+    wait_lumi_spacing(6);
     at = q + 6;
     request_at(REG_LUMI_SWAP_AT, at);
     wait_until_crossing(at + 4);
@@ -348,8 +351,8 @@
     started = cycle_count;
     request_at(REG_LUMI_SWAP_AT, q + 200);
     waited = cycle_count - started;
-    $display("[%0t] LUMI_SWAP_AT written from crossing %0d of swap %0d waited %0d cycles, scrub %0s at its start",
-             $time, q - at, at, waited, status[ST_LUMI_BUSY] ? "running" : "done");
+    $display("[%0t] LUMI_SWAP_AT written from crossing %0d of swap %0d took %0d cycles, scrub %0s at its start, raise expected at %0d",
+             $time, q - at, at, waited, status[ST_LUMI_BUSY] ? "running" : "done", lumi_raise);
     wait_until_crossing(lumi_raise + 4);
     wait_status_clear(32'h1 << ST_LUMI_PENDING | 32'h1 << ST_LUMI_BUSY);
     read_bins(0, 32);
