@@ -12,7 +12,6 @@ MUTANT_UNITS ?=
 MUTANT_IDS ?=
 MUTANT_JOBS ?= 4
 TEST_JOBS ?=
-COVERAGE_JOBS ?=
 FORMAL_JOBS ?= 3
 CI_JOBS ?=
 
@@ -38,11 +37,13 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c $(TT_ROOT)/syn/elab.tcl
 
+# The test builds carry the coverage points, and every run that passes leaves its data for
+# make coverage in the same BUILD.
 test:
 	status=0; \
-	$(PYTHON) $(TT_ROOT)/dv/unit/run_unit.py --build $(BUILD)/unit \
+	$(PYTHON) $(TT_ROOT)/dv/unit/run_unit.py --build $(BUILD)/unit --coverage \
 	  $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) || status=1; \
-	$(PYTHON) $(TT_ROOT)/dv/run_tests.py --build $(BUILD) \
+	$(PYTHON) $(TT_ROOT)/dv/run_tests.py --build $(BUILD) --coverage \
 	  $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) || status=1; \
 	exit $$status
 
@@ -57,8 +58,7 @@ mutants:
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 coverage:
-	$(PYTHON) $(TT_ROOT)/scripts/coverage.py --build $(BUILD)/cov \
-	  $(if $(COVERAGE_JOBS),--jobs $(COVERAGE_JOBS))
+	$(PYTHON) $(TT_ROOT)/scripts/coverage.py --build $(BUILD)
 
 formal:
 	$(PYTHON) $(TT_ROOT)/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
@@ -126,7 +126,8 @@ GATE_MODELS = $(wildcard $(TT_ROOT)/dv/macros/*.sv) $(ASAP7_CELL_MODELS)
 ASAP7_SEQ_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*SEQ_RVT*.v)
 GATE_VERILATOR_MODELS = $(wildcard $(TT_ROOT)/dv/macros/*.sv) \
   $(filter-out $(ASAP7_SEQ_MODELS),$(ASAP7_CELL_MODELS)) $(TT_ROOT)/dv/gate/tt_gate_cells.v
-GATE_DEFINES = -DTT_N_CHANNELS=4 -DTT_N_CLASSES=16 -DTT_N_TOKENS=256 -DTT_ALIGN_DEPTH=4
+GATE_DEFINES = -DTT_N_CHANNELS=4 -DTT_N_CLASSES=16 -DTT_N_TOKENS=256 -DTT_ALIGN_DEPTH=4 \
+  -DTT_GATE_NETLIST
 IVERILOG ?= iverilog
 VVP ?= vvp
 

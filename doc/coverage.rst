@@ -2,13 +2,14 @@ Code coverage
 =============
 
 We measure how much of the RTL the tests reach with Verilator's line coverage and the SVA cover
-properties of the test plan. ``make coverage`` runs ``scripts/coverage.py``, which builds the
-top-level testbench in its four variants and the unit testbenches of ``tt_token`` and
-``tt_link_rx`` in their two configurations with ``--coverage-line --coverage-user``, runs every
-test of ``make test`` (the 10^6-crossing test of ``make test-long`` is left out), merges the data
-of the tests that passed with ``verilator_coverage --write`` and reads the merged database. The
-build commands and test lists are those of the two test runners, so a test added there is measured
-on the next run.
+properties of the test plan. ``make test`` builds the four variants of the top-level testbench and
+the unit testbenches of ``tt_token`` and ``tt_link_rx`` in their two configurations with
+``--coverage-line --coverage-user``. Every test that passes leaves its data in
+``build/tb/<variant>/coverage`` or ``build/unit/coverage``. ``make coverage`` runs
+``scripts/coverage.py``, which merges the data of every test of ``make test`` with
+``verilator_coverage --write`` and reads the merged database. The 10^6-crossing test of ``make
+test-long`` is left out. The test lists are those of the two test runners, so a test added there
+is measured on the next run.
 
 Every build and run starts from a random state, as in ``make test``. The builds use
 ``--x-assign unique --x-initial unique`` and each run gets ``+verilator+rand+reset+2`` with a seed
@@ -89,7 +90,7 @@ The plan has 30 points, one property each, and every one was hit.
 background copy on one table" is measured on the action table, the one table of the block with a
 bank copy after a swap (``tt_cmd.access_waits_copy``). The class table flips its rows in one cycle
 instead, and ``tt_class.access_waits_flip`` counts the row requests that wait for that flip.
-``tt_class_busy.read_after_update`` and ``tt_regs.clear_spares_new_bit`` are compiled as well but
+``tt_class_busy.read_after_update`` and ``tt_regs_irq.clear_spares_new_bit`` are compiled as well but
 are not points of the plan.
 
 Exclusions
@@ -113,12 +114,18 @@ Running
 -------
 
 ``make coverage`` ends with ``N passed, N failed`` over the line and branch checks, each cover
-point and each error in the lists or the database. It exits non-zero when a check fails that is
-not a known shortfall, when a list has a line it does not understand, when an exclusion is stale,
-when a build fails or when there is no coverage data. A missing ``verilator`` or
-``verilator_coverage`` fails every check. The summary goes to ``build/cov/summary.txt``, the merged
-database to ``build/cov/merged.dat`` and every test's log and data to ``build/cov/runs``.
+point and each error in the lists, the test data or the database. It exits non-zero when a check
+fails that is not a known shortfall, when a list has a line it does not understand, when an
+exclusion is stale, or when a test of ``make test`` has no current data. A test has none when it
+failed, did not run or ran on an older simulator, and a simulator older than an RTL or testbench
+source has none for any of its tests. A top-level test that failed and is listed in
+``dv/tests/known_issues.txt`` is left out and reported as ``KNOWN``. Run without data, for example
+on its own in a new build folder, the target fails and asks for ``make test`` first. A missing
+``verilator_coverage`` fails every check. The summary goes to ``build/cov/summary.txt`` and the
+merged database to ``build/cov/merged.dat``.
 
-The coverage builds are compiled at ``-O0``, because the coverage counters make the testbench C++
-slow to compile at ``-O1`` while the tests stay short. Each build uses two Verilator jobs and the
-tests of a build start as soon as it is done.
+The instrumented simulators are compiled like the plain ones, at ``-O1`` for the top level. The
+coverage points make the tests about 1.9 times slower, well inside their limits. ``make
+test-long``, ``make test-top``, ``make test-unit`` and the mutants build without coverage, and a
+plain build in the same folder makes the data of its variant stale. A simulator run by hand writes
+``coverage.dat`` into its working folder.

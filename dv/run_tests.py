@@ -66,6 +66,8 @@ TESTS = [
     ("status_edges", ["default", "small"], [1], 400),
     ("lumi_wide", ["default", "small"], [1], 900),
     ("blank_rows", ["default", "small"], [1], 300),
+    ("lumi_swap_scrub", ["default", "small"], [1], 600),
+    ("startup_access", ["default", "small"], [1], 300),
 ]
 
 LONG_TESTS = [
@@ -73,6 +75,7 @@ LONG_TESTS = [
 ]
 
 SIM_BINARY = "Vtt_tb"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 def parse_args():
@@ -84,6 +87,8 @@ def parse_args():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--list", action="store_true", help="print the test list and exit")
     parser.add_argument("--no-build", action="store_true", help="reuse the existing simulators")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and cover-property points and keep each run's data")
     return parser.parse_args()
 
 
@@ -139,7 +144,7 @@ def print_verdict(test_id, ok, reason, elapsed, listed, where=""):
 
 # BUILD
 
-def build_variant(variant, build_root, jobs):
+def build_variant(variant, build_root, jobs, coverage=False):
     verilator = os.environ.get("VERILATOR", "verilator")
     if shutil.which(verilator) is None:
         return False, f"{verilator} not found"
@@ -181,6 +186,8 @@ def build_variant(variant, build_root, jobs):
     ]
     for define in VARIANTS[variant]:
         command.append(f"-D{define}")
+    if coverage:
+        command += COVERAGE_FLAGS
     env = dict(os.environ, TT_ROOT=str(ROOT))
     log_path = out_dir / "build.log"
     with open(log_path, "w") as log:
@@ -202,7 +209,33 @@ def initial_state_seed(test_id):
     return zlib.crc32(test_id.encode()) % 1000000 + 1
 
 
-def run_one(test, build_root):
+def coverage_files(test, build_root):
+    """Simulator of a test, and the files where its coverage data or its failure is kept."""
+    _, variant, name, seed, _ = test
+    folder = build_root / variant / "coverage"
+    return (build_root / variant / SIM_BINARY, folder / f"{name}_{seed}.dat",
+            folder / f"{name}_{seed}.failed")
+
+
+# A failed run leaves no data, only its reason, so that the coverage check cannot count it.
+def run_one(test, build_root, coverage=False):
+    if not coverage:
+        return run_test(test, build_root, [])
+    _, data, failed = coverage_files(test, build_root)
+    data.parent.mkdir(parents=True, exist_ok=True)
+    data.unlink(missing_ok=True)
+    failed.unlink(missing_ok=True)
+    test_id, ok, reason, elapsed, log_path = run_test(
+        test, build_root, [f"+verilator+coverage+file+{data}"])
+    if ok and not data.exists():
+        ok, reason = False, "no coverage data written"
+    if not ok:
+        data.unlink(missing_ok=True)
+        failed.write_text(reason + "\n")
+    return test_id, ok, reason, elapsed, log_path
+
+
+def run_test(test, build_root, extra):
     test_id, variant, name, seed, limit = test
     out_dir = build_root / variant
     log_dir = out_dir / "logs"
@@ -210,7 +243,7 @@ def run_one(test, build_root):
     log_path = log_dir / f"{name}_{seed}.log"
     state_seed = initial_state_seed(test_id)
     command = [str(out_dir / SIM_BINARY), f"+TEST={name}", f"+SEED={seed}",
-               "+verilator+rand+reset+2", f"+verilator+seed+{state_seed}"]
+               "+verilator+rand+reset+2", f"+verilator+seed+{state_seed}"] + extra
     start = time.monotonic()
     try:
         with open(log_path, "w") as log:
@@ -271,7 +304,8 @@ def main():
     else:
         jobs_each = max(1, args.jobs // len(variants))
         with concurrent.futures.ThreadPoolExecutor(max_workers=len(variants)) as pool:
-            futures = {v: pool.submit(build_variant, v, build_root, jobs_each) for v in variants}
+            futures = {v: pool.submit(build_variant, v, build_root, jobs_each, args.coverage)
+                       for v in variants}
             for variant in variants:
                 build_ok[variant] = futures[variant].result()
     for variant in variants:
@@ -286,7 +320,7 @@ def main():
         if not build_ok[test[1]][0]:
             results.append((test[0], False, f"not built: {build_ok[test[1]][1]}", 0.0, None))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, build_root) for test in runnable]
+        futures = [pool.submit(run_one, test, build_root, args.coverage) for test in runnable]
         for future in concurrent.futures.as_completed(futures):
             results.append(future.result())
     order = {test[0]: index for index, test in enumerate(tests)}

@@ -19,16 +19,17 @@ FORMAL_JOBS = 3
 
 
 # STAGES
-# make test runs the optimised builds that users run, and make coverage the same tests again on
-# instrumented builds, so the two share the jobs side by side.
+# make test keeps the coverage data of its runs and make coverage reads it, so coverage waits
+# for test. The longest chains start first, the mutants go costliest first, and the short
+# checks fill the jobs that are left over.
 def stages(jobs):
-    """Make commands in the order they start, with the jobs each runs and whether it counts."""
+    """Make commands in the order they start: jobs, whether it counts, stage it waits for."""
     share = max(2, jobs // 2)
-    plan = [([target], 1, False) for target in CHECKS]
-    plan.append((["test", f"TEST_JOBS={share}"], share, True))
-    plan.append((["coverage", f"COVERAGE_JOBS={share}"], share, True))
-    formal = min(FORMAL_JOBS, jobs)
-    plan.append((["formal", f"FORMAL_JOBS={formal}"], formal, True))
+    formal = max(1, min(FORMAL_JOBS, jobs - share))
+    plan = [(["test", f"TEST_JOBS={share}"], share, True, None),
+            (["coverage"], 1, True, "test"),
+            (["formal", f"FORMAL_JOBS={formal}"], formal, True, None)]
+    plan += [([target], 1, False, None) for target in CHECKS]
     # One make a mutant, so that mutants fill the jobs that the other stages leave.
     try:
         ids = [row["id"] for row in mutants.run_order(mutants.read_table())]
@@ -36,8 +37,8 @@ def stages(jobs):
         print(f"mutant table not read: {error}")
         ids = []
     if not ids:
-        plan.append((["mutants"], 2, True))
-    plan += [(["mutants", f"MUTANT_IDS={name}", "MUTANT_JOBS=1"], 2, True) for name in ids]
+        plan.append((["mutants"], 2, True, None))
+    plan += [(["mutants", f"MUTANT_IDS={name}", "MUTANT_JOBS=1"], 2, True, None) for name in ids]
     return plan
 
 
@@ -75,19 +76,27 @@ def main():
     jobs = max(1, args.jobs)
     pending = stages(jobs)
     running = []
+    finished = set()
     free = jobs
     passed = failed = 0
 
-    # A stage starts in its turn once its jobs are free, and one larger than the limit runs alone.
+    # Stages start in their turn once their jobs are free, and one larger than the limit runs
+    # alone. A stage waiting for another to end, pass or fail, lets the next ones go ahead.
     while pending or running:
-        while pending and min(pending[0][1], jobs) <= free:
-            command, weight, counted = pending.pop(0)
+        for entry in list(pending):
+            command, weight, counted, after = entry
+            if after is not None and after not in finished:
+                continue
+            if min(weight, jobs) > free:
+                break
+            pending.remove(entry)
             free -= min(weight, jobs)
             running.append((command, weight, counted) + start(command))
         time.sleep(1)
         for entry in [entry for entry in running if entry[3].poll() is not None]:
             command, weight, counted, process, output, began = entry
             running.remove(entry)
+            finished.add(command[0])
             free += min(weight, jobs)
             output.seek(0)
             out = output.read()

@@ -1,14 +1,11 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
-import contextlib
 import os
 import re
 import shutil
 import subprocess
 import sys
-import threading
-from collections import defaultdict, deque
+from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -26,91 +23,55 @@ TARGETS = {"line": 90.0, "branch": 90.0}
 BRANCH_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 
-# JOB LIMIT
-class Jobs:
-    """Builds of two jobs and test runs of one share one limit, served in the order asked."""
-
-    def __init__(self, limit):
-        self.limit = max(1, limit)
-        self.free = self.limit
-        self.queue = deque()
-        self.changed = threading.Condition()
-
-    @contextlib.contextmanager
-    def take(self, count):
-        count = min(count, self.limit)
-        turn = object()
-        with self.changed:
-            self.queue.append(turn)
-            self.changed.wait_for(lambda: self.queue[0] is turn and self.free >= count)
-            self.queue.popleft()
-            self.free -= count
-            self.changed.notify_all()
-        try:
-            yield
-        finally:
-            with self.changed:
-                self.free += count
-                self.changed.notify_all()
+# The simulators of make test are built from these, so data from an older simulator is stale.
+# Python caches are left out, because this script writes them when it imports the runners.
+SOURCES = ["rtl/*.sv", "rtl/*.svh", "rtl/*.f", "dv/tb/*", "dv/model/*.[ch]", "dv/unit/*/*.sv*",
+           "formal/*_sva.sv"]
 
 
-# BUILD AND RUN
-def build(key, root, jobs):
-    with jobs.take(2):
-        if key[0] == "tb":
-            return run_tests.build_variant(key[1], root / "tb", 2)
-        ok, log = run_unit.build(key[0], key[1], root / "unit")
-        return ok, f"see {log}"
+# TEST DATA
+def expected(build):
+    """Every test of make test with its simulator, data file and failure file."""
+    tests = [("tb/" + test[0], run_tests.coverage_files(test, build / "tb"))
+             for test in run_tests.test_list(False, [])]
+    tests += [("unit/" + test[0], run_unit.coverage_files(test, build / "unit"))
+              for test in run_unit.test_list([])]
+    return tests
 
 
-# Every test runs in a folder of its own, where its simulator writes its own coverage.dat.
-def run_test(top, test, root, jobs):
-    folder = root / "runs" / (("tb_" if top else "unit_") + test[0].replace("/", "_"))
-    sim = f"{test[1]}/{run_tests.SIM_BINARY}" if top else f"{test[1]}_{test[2]}/sim"
-    shutil.rmtree(folder, ignore_errors=True)
-    (folder / sim).parent.mkdir(parents=True)
-    (folder / sim).symlink_to(root / ("tb" if top else "unit") / sim)
-    with jobs.take(1):
-        result = run_tests.run_one(test, folder) if top else run_unit.run_one(*test, folder)
-    data = folder / test[1] / "logs" / "coverage.dat" if top else folder / "coverage.dat"
-    return ("tb/" if top else "unit/") + test[0], result[1], result[2], result[3], data
+def collect(build, errors):
+    """Data files of the tests that passed in make test on the present simulators."""
+    sources = [path for pattern in SOURCES for path in ROOT.glob(pattern) if path.is_file()]
+    newest = max(sources, key=lambda path: path.stat().st_mtime)
+    known = run_tests.read_known_issues()
+    tests = expected(build)
+    files, stale_simulators, known_failures = [], set(), 0
+    for test_id, (simulator, data, failed) in tests:
+        built = simulator.stat().st_mtime if simulator.exists() else None
+        if built is None or built < newest.stat().st_mtime:
+            stale_simulators.add(simulator)
+        elif data.exists() and data.stat().st_mtime >= built:
+            files.append(data)
+        elif failed.exists() and failed.stat().st_mtime >= built:
+            reason = failed.read_text(errors="replace").strip()
+            listed = test_id.startswith("tb/") and run_tests.known_reason(known, test_id[3:])
+            if listed:
+                print(f"KNOWN {test_id}: failed in make test, not counted: {reason}")
+                known_failures += 1
+            else:
+                errors.append(f"{test_id}: failed in make test: {reason}")
+        elif data.exists() or failed.exists():
+            errors.append(f"{test_id}: data older than its simulator")
+        else:
+            errors.append(f"{test_id}: no data, the test did not run on this simulator")
 
-
-def build_and_run(root, jobs):
-    tests = defaultdict(list)
-    for test in run_tests.test_list(False, []):
-        tests[("tb", test[1])].append(test)
-    for test in run_unit.test_list([]):
-        tests[(test[1], test[2])].append(test)
-    verilator = shutil.which(os.environ.get("VERILATOR", "verilator"))
-    if verilator is None:
-        return None, "verilator not found"
-    wrapper = root / "verilator_cov"
-    wrapper.write_text(f"#!/bin/sh\nexec {verilator} --coverage-line --coverage-user \"$@\" "
-                       "-MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'\n")
-    wrapper.chmod(0o755)
-    os.environ["VERILATOR"] = run_unit.VERILATOR = str(wrapper)
-
-    # The tests of a build start as soon as it is done.
-    runs, results, failed = [], [], []
-    limit = Jobs(jobs)
-    with concurrent.futures.ThreadPoolExecutor(len(tests)) as builders, \
-            concurrent.futures.ThreadPoolExecutor(limit.limit) as runners:
-        builds = {builders.submit(build, key, root, limit): key for key in sorted(tests)}
-        for future in concurrent.futures.as_completed(builds):
-            key = builds[future]
-            ok, note = future.result()
-            print(f"BUILD {'ok' if ok else 'FAILED'} {key[0]}/{key[1]}", flush=True)
-            if not ok:
-                failed.append("/".join(key))
-                top = key[0] == "tb"
-                results += [(("tb/" if top else "unit/") + test[0], False, f"not built, {note}",
-                             0.0, None) for test in tests[key]]
-                continue
-            runs += [runners.submit(run_test, key[0] == "tb", test, root, limit)
-                     for test in tests[key]]
-        results += [future.result() for future in runs]
-    return results, "build failed: " + ", ".join(failed) if failed else ""
+    for simulator in sorted(stale_simulators):
+        count = sum(entry[1][0] == simulator for entry in tests)
+        state = "missing" if not simulator.exists() else \
+            f"older than {newest.relative_to(ROOT)}"
+        errors.append(f"{simulator} {state}, no data for {count} of its tests")
+    print(f"{len(files)} of {len(tests)} tests counted, {known_failures} known issues left out")
+    return files
 
 
 def merge(files, root):
@@ -118,6 +79,7 @@ def merge(files, root):
     if tool is None:
         return None, "verilator_coverage not found"
     merged = root / "merged.dat"
+    merged.unlink(missing_ok=True)
     with open(root / "merge.log", "w") as log:
         code = subprocess.run([tool, "--write", str(merged)] + [str(f) for f in files],
                               stdout=log, stderr=subprocess.STDOUT).returncode
@@ -205,43 +167,29 @@ def measure(points, exclusions):
 
 def main():
     parser = argparse.ArgumentParser(description="Measure line, branch and cover-point coverage.")
-    parser.add_argument("--build", default=str(ROOT / "build" / "cov"), help="build folder")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build", default=str(ROOT / "build"),
+                        help="build folder of make test, whose cov folder takes the results")
     args = parser.parse_args()
-    root = Path(args.build).resolve()
+    build = Path(args.build).resolve()
+    root = build / "cov"
     root.mkdir(parents=True, exist_ok=True)
     errors = []
     known = dict(e[1:] for e in read_list("known_shortfalls.txt", r"(\S+):\s*(\S.*)$", errors))
     exclusions = read_exclusions(errors)
     cover_points = read_list("cover_points.txt", r"(\S+)\s+(-|\w+\.\w+)\s+(\S.*)$", errors)
 
-    # TESTS
-    # Every test of make test runs here once, on the instrumented builds, and its verdict counts
-    # as in make test. A top-level test in known_issues.txt fails as a known issue.
-    results, failure = build_and_run(root, args.jobs)
-    known_tests = run_tests.read_known_issues()
-    tests_passed = tests_failed = tests_known = 0
-    files = []
-    for test_id, ok, reason, elapsed, data in results or []:
-        listed = test_id.startswith("tb/") and run_tests.known_reason(known_tests, test_id[3:])
-        verdict = run_tests.print_verdict(test_id, ok, reason, elapsed, listed)
-        tests_passed += verdict == "pass"
-        tests_known += verdict == "known"
-        tests_failed += verdict == "fail"
-        if ok:
-            if data.exists():
-                files.append(data)
-            else:
-                errors.append(f"{test_id}: no coverage data")
-    if results is not None:
-        print(f"{tests_passed} tests passed, {tests_failed} failed, {tests_known} known issues")
-        print(f"{len(files)} of {len(results)} tests counted")
-        if not failure:
-            merged, failure = merge(files, root) if files else (None, "no test data")
+    # TEST DATA
+    # make test leaves the data of every test that passed. A test that failed as a listed known
+    # issue is left out, and every other test without fresh data is an error.
+    files = collect(build, errors)
+    if files:
+        merged, failure = merge(files, root)
+    else:
+        failure = f"no data of make test in {build}, run make test with the same BUILD first"
 
     # FIGURES
     report, checks = [], []
-    if results is None or failure:
+    if failure:
         report.append(f"no coverage figures: {failure}")
         checks = [(name, False) for name in ("line", "branch", "cover points")]
     else:
@@ -272,8 +220,8 @@ def main():
             f": {known[name]}"
         report.append(f"{'PASS' if ok else 'KNOWN' if name in known else 'FAIL'} {name}{note}")
     report += [f"FAIL {error}" for error in errors]
-    passed = sum(ok for _, ok in checks) + tests_passed
-    failed = sum(not ok and name not in known for name, ok in checks) + len(errors) + tests_failed
+    passed = sum(ok for _, ok in checks)
+    failed = sum(not ok and name not in known for name, ok in checks) + len(errors)
     report.append(f"{passed} passed, {failed} failed")
     (root / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))

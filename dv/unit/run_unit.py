@@ -56,6 +56,7 @@ TESTS = [
 ]
 
 BUILD_TIMEOUT = 900
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 def parse_args():
@@ -67,6 +68,8 @@ def parse_args():
     parser.add_argument("--jobs", type=int, default=max(1, min(4, os.cpu_count() or 1)))
     parser.add_argument("--list", action="store_true", help="print the test list and exit")
     parser.add_argument("--no-build", action="store_true", help="reuse the existing simulators")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and cover-property points and keep each run's data")
     return parser.parse_args()
 
 
@@ -92,11 +95,12 @@ def initial_state_seed(test_id):
     return zlib.crc32(test_id.encode()) % 1000000 + 1
 
 
-def build(unit, config, build_dir):
+def build(unit, config, build_dir, coverage=False):
     info = UNITS[unit]
     obj = build_dir / f"{unit}_{config}"
     log = build_dir / f"build_{unit}_{config}.log"
     obj.mkdir(parents=True, exist_ok=True)
+    (obj / "sim").unlink(missing_ok=True)
     defines = [f"-D{d}" for d in (info["small"] if config == "small" else [])]
     tb_dir = ROOT / info["dir"]
     cmd = [VERILATOR, "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
@@ -111,6 +115,8 @@ def build(unit, config, build_dir):
     if unit == "token":
         # simulation version of the token proof's properties, bound into tt_token
         cmd += [str(ROOT / "formal" / "tt_token_sva.sv")]
+    if coverage:
+        cmd += COVERAGE_FLAGS
     try:
         with open(log, "w") as out:
             out.write(" ".join(cmd) + "\n")
@@ -123,7 +129,32 @@ def build(unit, config, build_dir):
     return ok, log
 
 
-def run_one(test_id, unit, config, name, seed, limit, build_dir):
+def coverage_files(test, build_dir):
+    """Simulator of a test, and the files where its coverage data or its failure is kept."""
+    stem = build_dir / "coverage" / test[0].replace("/", "_")
+    return build_dir / f"{test[1]}_{test[2]}" / "sim", stem.with_suffix(".dat"), \
+        stem.with_suffix(".failed")
+
+
+# A failed run leaves no data, only its reason, so that the coverage check cannot count it.
+def run_one(test_id, unit, config, name, seed, limit, build_dir, coverage=False):
+    if not coverage:
+        return run_test(test_id, unit, config, name, seed, limit, build_dir, [])
+    _, data, failed = coverage_files((test_id, unit, config), build_dir)
+    data.parent.mkdir(parents=True, exist_ok=True)
+    data.unlink(missing_ok=True)
+    failed.unlink(missing_ok=True)
+    test_id, ok, reason, elapsed = run_test(test_id, unit, config, name, seed, limit, build_dir,
+                                            [f"+verilator+coverage+file+{data}"])
+    if ok and not data.exists():
+        ok, reason = False, "no coverage data written"
+    if not ok:
+        data.unlink(missing_ok=True)
+        failed.write_text(reason + "\n")
+    return test_id, ok, reason, elapsed
+
+
+def run_test(test_id, unit, config, name, seed, limit, build_dir, extra):
     sim = build_dir / f"{unit}_{config}" / "sim"
     log = build_dir / "logs" / (test_id.replace("/", "_") + ".log")
     log.parent.mkdir(parents=True, exist_ok=True)
@@ -131,7 +162,7 @@ def run_one(test_id, unit, config, name, seed, limit, build_dir):
     if not sim.exists():
         return test_id, False, "no simulator", 0.0
     command = [str(sim), f"+TEST={name}", f"+SEED={seed}", "+verilator+rand+reset+2",
-               f"+verilator+seed+{initial_state_seed(test_id)}"]
+               f"+verilator+seed+{initial_state_seed(test_id)}"] + extra
     try:
         with open(log, "w") as out:
             out.write(" ".join(command) + "\n")
@@ -170,8 +201,9 @@ def main():
             built[(unit, config)] = (build_dir / f"{unit}_{config}" / "sim").exists()
             build_logs[(unit, config)] = "no simulator built"
     else:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {pool.submit(build, unit, config, build_dir): (unit, config)
+        # each build runs two Verilator jobs
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+            futures = {pool.submit(build, unit, config, build_dir, args.coverage): (unit, config)
                        for unit, config in needed}
             for future in concurrent.futures.as_completed(futures):
                 ok, log = future.result()
@@ -186,7 +218,7 @@ def main():
             print(f"FAIL {test[0]}: {build_logs[(test[1], test[2])]}")
             failed += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, *t, build_dir) for t in runnable]
+        futures = [pool.submit(run_one, *t, build_dir, args.coverage) for t in runnable]
         for future in concurrent.futures.as_completed(futures):
             test_id, ok, reason, elapsed = future.result()
             if ok:
