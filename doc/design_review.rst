@@ -3,8 +3,9 @@ Design review
 
 We reviewed the planned design against the requirements alone, before any RTL was written.
 Concrete cases were worked through it, and every fault that a case could show was recorded. A
-second reading added the cases S1 to S3. The table keeps each fault, its fix and the test or run
-that covers it.
+second reading added the cases S1 to S3. S4 and S5 came later, from an analysis of the longest APB
+waits of the RTL, and their fixes changed the specification. The table keeps each fault, its fix
+and the test or run that covers it.
 
 Faults and fixes
 ----------------
@@ -40,9 +41,11 @@ Faults and fixes
      - A luminosity bin not hit during one active interval reads back the sum from two
        activations earlier, because its one-bit epoch matches again.
      - high
-     - A background scrub rewrites the stale bins of the frozen table as zero in the table's
-       epoch. The next luminosity swap request waits until it ends.
-     - ``lumi`` (a bin idle for an interval, then three swaps)
+          - A background scrub rewrites the stale bins of the frozen table as zero in the table's
+       epoch. The scrub ends within 1024 crossings of its swap, and the next luminosity swap is
+       raised no earlier than that (see S4).
+     - ``lumi`` (a bin idle for an interval, then three swaps), ``lumi_swap_scrub``, SVA
+       ``scrub_done_at_lumi_limit`` and ``scrub_within_cycles``
    * - R4
      - A veto bit (one a class requires to be zero) goes hot and is auto-masked to zero, and the
        class then fires whenever the veto was set.
@@ -123,7 +126,28 @@ Faults and fixes
      - medium
      - A response accepted in crossing a is checked and staged in crossing a+1 and can take slot
        a+2.
-     - ``corner`` (response into an empty FIFO), ``make model``
+          - ``corner`` (response into an empty FIFO), ``make model``
+   * - S4
+     - A ``LUMI_SWAP_AT`` write issued while the scrub runs holds ``pready_o`` low for about
+       8,200 cycles, which stalls the processor and trips the bus time-outs of an interconnect.
+       Accesses to the token and luminosity pages also wait through the start-up interval.
+     - medium
+     - The write completes at once, and the next luminosity swap is raised no earlier than 1024
+       crossings after the previous one. Until crossing 1024 the token and luminosity pages are
+       refused with ``pslverr_o``. The interface specification gives the longest wait of every
+       kind of access, at most 64 crossings.
+     - ``lumi_swap_scrub``, ``startup_access``, the wait of every access in every test checked
+       against its kind's bound
+   * - S5
+     - A ``LUMI_BIN`` read during a scrub over current bins waits up to 4,103 cycles, and
+       back-to-back reads stretch a scrub of stale bins to crossing ``r+1028``. A swap raised
+       before the scrub ends brings stale sums back (R3).
+     - high
+     - A read takes any cycle without a scrub write, at most one every 16 cycles while the scrub
+       runs, so a read waits at most 26 cycles and the scrub ends by ``r+975``.
+     - ``lumi_swap_scrub``, ``lumi_scrub_read``, SVA ``read_issued_in_time``,
+       ``scrub_within_cycles`` and ``scrub_done_at_lumi_limit``
+
 
 Runs
 ----

@@ -29,6 +29,12 @@
 #define TT_SNAP_SETTLE_XINGS 4
 #define TT_LUMI_SETTLE_XINGS 4
 
+/* Accesses to the token and luminosity pages end with an error until STATUS.RUNNING reads one,
+   from crossing TT_INIT_XINGS on. A luminosity swap is raised no earlier than
+   TT_LUMI_SWAP_SPACING crossings after the previous one. */
+#define TT_INIT_XINGS        1024
+#define TT_LUMI_SWAP_SPACING 1024
+
 /* PAGE 0, CONTROL AND CONFIGURATION */
 #define TT_ID                  0x0000u
 #define TT_PARAMS              0x0004u
