@@ -53,27 +53,26 @@ the entry can be removed. A name there that is no check fails the run.
 Results
 -------
 
-Measured by ``make coverage`` in the CI run of commit 6ae0c4f on 153 tests (95 top-level, 58
-unit), all of which passed and were counted.
+Measured by ``make coverage`` on the data of ``make test`` from ``.ci/run`` in a fresh clone of
+commit 9ec73a4, on 157 tests (99 top-level, 58 unit), all of which passed and were counted. That
+run failed on a stale exclusion line of ``tt_lumi_acc``, and the figures are from the same data
+checked again with the line of commit eee0efd.
 
 =============  =======================================  =======
 Check          Result                                   Verdict
 =============  =======================================  =======
-line           100.0% (2,208 of 2,208 lines)            pass
-branch         99.9% (960 of 961 branches)              pass
-cover points   30 of 30 hit                             pass
+line           100.0% (2,214 of 2,214 lines)            pass
+branch         99.9% (964 of 965 branches)              pass
+cover points   33 of 33 hit                             pass
 =============  =======================================  =======
 
-The exclusions took 116 lines and 60 branches out of the figures.
+The exclusions took 126 lines and 66 branches out of the figures.
 
 Uncovered code
 --------------
 
 No line was missed. The summary lists one branch arm that no test reached, line 393 of
-``tt_token``: the state RAM schedule with no phase bit set and no initialisation running. In the
-run of commit 7c83cc5 (99.7%, 948 of 951) two arms of ``tt_regs`` were missed as well, the zero
-that the specification gives ``XNUM`` and ``XID`` before crossing 0. ``xnum_start`` now reads both
-in every cycle from the release of a reset to crossing 0.
+``tt_token``: the state RAM schedule with no phase bit set and no initialisation running.
 
 The arm of ``tt_token`` is the fall-through of the state RAM schedule after the last phase. The
 phase bits come from ``tt_phase_copy``, a register that has exactly one bit set from the second
@@ -85,7 +84,7 @@ be reached. It is not excluded, because the exclusion list keeps whole lines onl
 Cover points
 ------------
 
-The plan has 30 points, one property each, and every one was hit.
+The plan has 33 points, one property each, and every one was hit.
 ``known_shortfalls.txt`` lists none, so a missed point fails the run. The case "APB access and a
 background copy on one table" is measured on the action table, the one table of the block with a
 bank copy after a swap (``tt_cmd.access_waits_copy``). The class table flips its rows in one cycle

@@ -91,7 +91,7 @@ Faults and fixes
      - ``make pnr`` runs unit by unit at reduced sizes from one configuration and SDC, and
        ``make synth`` covers the whole block.
      - ``make synth`` (cells per unit at both sizes), ``make pnr`` (unit layouts at the reduced
-       size, passing for three of the eight units, see below)
+       size, see below)
    * - R10
      - The listed record fields add up to 137 bits against a one-beat 128-bit record.
      - low
@@ -153,14 +153,14 @@ Runs
 ----
 
 Every test named in the table is part of ``make test``, the ``tt_link_rx`` unit test ``flush``
-included, and all of them passed in the CI run of commit 6ae0c4f ("Verification", section
-"Results"). The SVA properties of R1 are bound into ``tt_token`` in every top-level test and in
-every ``tt_token`` unit test. ``make model`` found no error on commit d1f7392 ("Protocol model",
-section "Sizes and results"), and ``make model-faults`` showed each of its three weakened copies
-failing.
+included, and all of them passed in ``.ci/run`` on commit 9ec73a4, whose RTL and tests are those of
+the present commit ("Verification", section "Results"). The SVA properties of R1 are bound into
+``tt_token`` in every top-level test and in every ``tt_token`` unit test. ``make model`` found no
+error on commit eee0efd ("Protocol model", section "Sizes and results"), and ``make model-faults``
+showed each of its three weakened copies failing on commit c1a45ee.
 
-R9 is still open. ``make pnr`` passes for ``tt_prescale``, ``tt_lumi``, ``tt_regs``, ``tt_cmd``,
-``tt_history`` and ``tt_link_rx``, misses hold at BC by 5.0 ps for ``tt_token``, and stopped in
-global route for the earlier RTL of ``tt_class``. The block at the reduced size (127,638 cells) is also larger than the estimate in
-the failing case. Both are given in "Synthesis and timing", sections "Unit runs at reduced size"
-and "Layout results".
+R9 is still open in part. ``make pnr`` passes for 6 units with the present flow, and ``tt_link_rx``
+passes with the earlier hold setting only and ``tt_lumi`` has no finished layout of its present
+RTL. The block at the reduced size (129,881 cells in ``make synth TT_SIZE=reduced``) is also larger
+than the estimate in the failing case. Both are given in "Synthesis and timing", sections "Unit
+runs at reduced size" and "Layout results".

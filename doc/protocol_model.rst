@@ -38,7 +38,7 @@ three tokens, two returns    2                 2        2             24,328   n
 four tokens, one return      3                 1        1             58,244   no error
 ===========================  ================  =======  ============  =======  ========
 
-The state counts and results are those printed by ``make model`` on commit d1f7392. The model
+The state counts and results are those printed by ``make model`` on commit eee0efd. The model
 and the configurations that ``make model`` runs have not changed since they were added.
 
 The first configuration exercises two returns of one crossing and returns under another crossing
