@@ -54,9 +54,7 @@ Results
 -------
 
 Measured by ``make coverage`` on the data of ``make test`` from ``.ci/run`` in a fresh clone of
-commit 9ec73a4, on 157 tests (99 top-level, 58 unit), all of which passed and were counted. That
-run failed on a stale exclusion line of ``tt_lumi_acc``, and the figures are from the same data
-checked again with the line of commit eee0efd.
+commit 817039b, on 157 tests (99 top-level, 58 unit), all of which passed and were counted.
 
 =============  =======================================  =======
 Check          Result                                   Verdict

@@ -153,8 +153,8 @@ Runs
 ----
 
 Every test named in the table is part of ``make test``, the ``tt_link_rx`` unit test ``flush``
-included, and all of them passed in ``.ci/run`` on commit 9ec73a4, whose RTL and tests are those of
-the present commit ("Verification", section "Results"). The SVA properties of R1 are bound into
+included, and all of them passed in ``.ci/run`` on commit 817039b ("Verification", section
+"Results"). The SVA properties of R1 are bound into
 ``tt_token`` in every top-level test and in every ``tt_token`` unit test. ``make model`` found no
 error on commit eee0efd ("Protocol model", section "Sizes and results"), and ``make model-faults``
 showed each of its three weakened copies failing on commit c1a45ee.

@@ -357,11 +357,9 @@ waivers. ``dv/mutants/resolutions.tsv`` holds the resolutions:
 Results
 -------
 
-The targets are the requirements' figures. ``make test``, ``make coverage``, ``make formal`` and
-``make mutants`` are from ``.ci/run`` in a fresh clone of commit 9ec73a4 with an empty HOME. Its
-coverage stage failed on one stale exclusion line, which commit eee0efd moves, and the coverage
-figures below are from the same data checked again with that line. The RTL, testbench and model
-are the same at commit 817039b. ``make test-long`` was run on commit eee0efd.
+The targets are the requirements' figures. ``make test``, ``make coverage``, ``make formal``,
+``make mutants`` and ``make ci`` are from ``.ci/run`` in a fresh clone of commit 817039b with an
+empty HOME, and ``make test-long`` was run on commit eee0efd, whose RTL and tests are the same.
 
 ==================  ============================  ==================================================
 Make target         Target                        Result
@@ -411,10 +409,10 @@ Make target         Target                        Result
                                                   cover reached
 ``make mutants``    every mutant killed,          28 of 30 killed, M22 waived, M19 equivalent from
                     equivalent or waived          its resolution
-``make ci``         half an hour                  231 of 232 checks passed (the stale exclusion
-                                                  above). ``.ci/run`` took 39 minutes with
-                                                  ``CI_JOBS=5`` beside two layouts on the same 8
-                                                  cores. It has not been timed on a quiet machine
+``make ci``         half an hour                  231 checks passed, none failed. ``.ci/run`` took
+                                                  34 minutes with ``CI_JOBS=4`` beside two layouts
+                                                  on the same 8 cores, ``make test`` 18 of them. It
+                                                  has not been timed on a quiet machine
 ==================  ============================  ==================================================
 
 To show that the testbench's own checks can fail, we applied deliberate test bugs to copies of the

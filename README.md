@@ -112,9 +112,7 @@ These targets run outside CI:
 
 Each figure names the make target that measured it. The targets are the requirements' figures.
 `make test`, `make coverage`, `make formal` and `make mutants` are from `.ci/run` in a fresh clone
-of commit 9ec73a4 with an empty HOME, whose RTL, testbench and model are those of the present
-commit. Its coverage stage failed on one stale exclusion line, which commit eee0efd moves, and the
-coverage figures are the same data checked again with that line.
+of commit 817039b with an empty HOME (231 checks passed, none failed).
 
 | Target | Result | Measured by |
 | --- | --- | --- |
@@ -152,7 +150,7 @@ plan in ["Verification"](doc/verification.rst) and the coverage in
   the estimate of 60,000 to 70,000 of fault R9 (`make synth TT_SIZE=reduced`), mostly in flop
   counters with snapshot copies and in the per-bit rate monitors, so the units are laid out one by
   one ("Synthesis and timing", section "Known limits").
-- `make ci` has not been timed on a quiet machine. `.ci/run` took 39 minutes with `CI_JOBS=5`
+- `make ci` has not been timed on a quiet machine. `.ci/run` took 34 minutes with `CI_JOBS=4`
   beside two layouts on the same 8 cores, against the 30-minute aim ("Verification", section
   "Results").
 - M22 (reverse rotation of the return arbiter) is waived, because the specification leaves the
