@@ -240,9 +240,9 @@ time, as printed by ``syn/report_pnr.py``. The standard cells include every buff
 adds (hold, repair and clock tree) and leave out tap, filler and decap cells. The run time is the
 sum of the elapsed times in the stage logs.
 
-Every row but the one marked below comes from ``make pnr`` with the present constraints and
-settings, and every unit passes: all nets routed, no router DRC violation, no negative setup slack
-at WC or hold slack at BC, and at most 40,000 standard cells. ``tt_lumi`` (RTL of commit 817039b) was still in the flow when these figures were taken, and its row is missing, so ``make pnr`` has no result for its present RTL.
+Every row comes from ``make pnr`` with the present constraints and settings, and every unit
+passes: all nets routed, no router DRC violation, no negative setup slack at WC or hold slack at
+BC, and at most 40,000 standard cells.
 
 .. list-table::
    :header-rows: 1
@@ -291,17 +291,28 @@ at WC or hold slack at BC, and at most 40,000 standard cells. ``tt_lumi`` (RTL o
      - 0
      - 0
      - 41.7
-   * - ``tt_link_rx`` (earlier setting)
-     - 00b3dd1
-     - 37,938
+   * - ``tt_link_rx``
+     - 817039b
+     - 32,284
      - 0
      - 8,951 / 9,364
-     - 710.4, 0
-     - 15.6, 0
-     - not recorded
+     - 716.0, 0
+     - 28.4, 0
+     - 11.8
      - 0
      - 0
-     - 108.3
+     - 44.8
+   * - ``tt_lumi``
+     - 817039b
+     - 21,843
+     - 8
+     - 72,652 / 73,806
+     - 964.4, 0
+     - 32.2, 0
+     - 7.1
+     - 0
+     - 0
+     - 55.9
    * - ``tt_prescale``
      - a44ccb8
      - 31,721
@@ -336,7 +347,8 @@ at WC or hold slack at BC, and at most 40,000 standard cells. ``tt_lumi`` (RTL o
      - 0
      - 66.1
 
-``tt_link_rx`` has not been laid out again with the present setting. Its row is the run of the earlier setting (hold uncertainty 50 ps, ``HOLD_SLACK_MARGIN`` 25 ps) on commit 00b3dd1, whose synthesized RTL of the unit is the present one. That setting is stricter on hold, and the run passes every check, but it is not a run of the present flow. The run time of ``tt_token`` leaves out a first detailed route of 38 minutes that the
+The runs took their RTL from the commit in the table, and no unit RTL that a layout takes has
+changed since. The run time of ``tt_token`` leaves out a first detailed route of 38 minutes that the
 out-of-memory killer stopped beside another layout. The flow resumed from global route.
 
 The hold drop is the worst hold slack after the repair of global route less the final hold slack at

@@ -129,7 +129,7 @@ of commit 817039b with an empty HOME (231 checks passed, none failed).
 | Mutants | 30 in the table. 28 killed and 1 waived (M22). M19 is counted as equivalent from its resolution, proved with eqy by `scripts/mutants.py prove M19`, which `make mutants` does not rerun | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states | `make model` |
 | Synthesis at 360 MHz, slow corner, before placement | 264,263 cells, 42 RAM macros, worst setup slack +1,101.7 ps at the default size; 129,881 cells, 15 macros, +1,026.9 ps at the reduced size | `make synth` |
-| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, at most 40,000 cells | `tt_class`, `tt_cmd`, `tt_history`, `tt_prescale`, `tt_regs`, `tt_token` pass with the present flow: 16,510, 14,612, 15,735, 31,721, 13,946, 30,214 standard cells, setup +761.0, +920.3, +668.9, +559.3, +755.5, +456.1 ps at WC and hold +33.2, +21.0, +17.1, +35.9, +34.5, +15.3 ps at BC, 0 DRC violations, every net routed. `tt_link_rx` passes with the earlier hold setting (37,938 cells, setup +710.4 ps, hold +15.6 ps, commit 00b3dd1) and has not been rerun with the present one. `tt_lumi` has no finished layout of its present RTL. | `make pnr` |
+| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, at most 40,000 cells | `tt_class`, `tt_cmd`, `tt_history`, `tt_link_rx`, `tt_lumi`, `tt_prescale`, `tt_regs`, `tt_token` pass with the present flow: 16,510, 14,612, 15,735, 32,284, 21,843, 31,721, 13,946, 30,214 standard cells, setup +761.0, +920.3, +668.9, +716.0, +964.4, +559.3, +755.5, +456.1 ps at WC and hold +33.2, +21.0, +17.1, +28.4, +32.2, +35.9, +34.5, +15.3 ps at BC, 0 DRC violations, every net routed. | `make pnr` |
 | Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit eee0efd) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
@@ -140,12 +140,6 @@ plan in ["Verification"](doc/verification.rst) and the coverage in
 
 ## Known issues
 
-- `tt_link_rx` has not been laid out with the present hold setting (20 ps hold uncertainty, 40 ps
-  margin). Its passing layout is from the earlier, stricter setting on RTL unchanged since, so the
-  eight unit results do not yet come from one flow setting ("Synthesis and timing", section "Layout
-  results").
-- `tt_lumi` has no finished layout of its present RTL, whose luminosity read port changed
-  ("Synthesis and timing", section "Layout results").
 - The block is larger than the design review expected: 129,881 cells at the reduced size against
   the estimate of 60,000 to 70,000 of fault R9 (`make synth TT_SIZE=reduced`), mostly in flop
   counters with snapshot copies and in the per-bit rate monitors, so the units are laid out one by
