@@ -244,108 +244,20 @@ Every row comes from ``make pnr`` with the present constraints and settings, and
 passes: all nets routed, no router DRC violation, no negative setup slack at WC or hold slack at
 BC, and at most 40,000 standard cells.
 
-.. list-table::
-   :header-rows: 1
+Slacks, TNS and the hold drop are in ps.
 
-   * - Unit
-     - Commit
-     - Standard cells
-     - Macros
-     - Core / die area (µm²)
-     - Setup WC, TNS (ps)
-     - Hold BC, TNS (ps)
-     - Hold drop in detailed route (ps)
-     - Router DRC
-     - Unrouted nets
-     - Run time (min)
-   * - ``tt_class``
-     - 368205e
-     - 16,510
-     - 3
-     - 15,980 / 16,513
-     - 761.0, 0
-     - 33.2, 0
-     - 7.1
-     - 0
-     - 0
-     - 62.3
-   * - ``tt_cmd``
-     - 368205e
-     - 14,612
-     - 2
-     - 7,115 / 7,487
-     - 920.3, 0
-     - 21.0, 0
-     - 19.1
-     - 0
-     - 0
-     - 36.4
-   * - ``tt_history``
-     - a44ccb8
-     - 15,735
-     - 1
-     - 8,542 / 8,945
-     - 668.9, 0
-     - 17.1, 0
-     - 22.7
-     - 0
-     - 0
-     - 41.7
-   * - ``tt_link_rx``
-     - 817039b
-     - 32,284
-     - 0
-     - 8,951 / 9,364
-     - 716.0, 0
-     - 28.4, 0
-     - 11.8
-     - 0
-     - 0
-     - 44.8
-   * - ``tt_lumi``
-     - 817039b
-     - 21,843
-     - 8
-     - 72,652 / 73,806
-     - 964.4, 0
-     - 32.2, 0
-     - 7.1
-     - 0
-     - 0
-     - 55.9
-   * - ``tt_prescale``
-     - a44ccb8
-     - 31,721
-     - 0
-     - 9,348 / 9,751
-     - 559.3, 0
-     - 35.9, 0
-     - 4.1
-     - 0
-     - 0
-     - 63.8
-   * - ``tt_regs``
-     - eee0efd
-     - 13,946
-     - 0
-     - 3,314 / 3,562
-     - 755.5, 0
-     - 34.5, 0
-     - 5.5
-     - 0
-     - 0
-     - 26.7
-   * - ``tt_token``
-     - 7f61737
-     - 30,214
-     - 1
-     - 10,554 / 11,006
-     - 456.1, 0
-     - 15.3, 0
-     - 24.8
-     - 0
-     - 0
-     - 66.1
+===============  =======  ======  ======  ================  =============  ============  =========  ===  ========  =======
+Unit             Commit   Cells   Macros  Core / die (µm²)  Setup WC, TNS  Hold BC, TNS  Hold drop  DRC  Unrouted  Minutes
+===============  =======  ======  ======  ================  =============  ============  =========  ===  ========  =======
+``tt_class``     368205e  16,510  3       15,980 / 16,513   761.0, 0       33.2, 0       7.1        0    0         62.3
+``tt_cmd``       368205e  14,612  2       7,115 / 7,487     920.3, 0       21.0, 0       19.1       0    0         36.4
+``tt_history``   a44ccb8  15,735  1       8,542 / 8,945     668.9, 0       17.1, 0       22.7       0    0         41.7
+``tt_link_rx``   817039b  32,284  0       8,951 / 9,364     716.0, 0       28.4, 0       11.8       0    0         44.8
+``tt_lumi``      817039b  21,843  8       72,652 / 73,806   964.4, 0       32.2, 0       7.1        0    0         55.9
+``tt_prescale``  a44ccb8  31,721  0       9,348 / 9,751     559.3, 0       35.9, 0       4.1        0    0         63.8
+``tt_regs``      eee0efd  13,946  0       3,314 / 3,562     755.5, 0       34.5, 0       5.5        0    0         26.7
+``tt_token``     7f61737  30,214  1       10,554 / 11,006   456.1, 0       15.3, 0       24.8       0    0         66.1
+===============  =======  ======  ======  ================  =============  ============  =========  ===  ========  =======
 
 The runs took their RTL from the commit in the table, and no unit RTL that a layout takes has
 changed since. The run time of ``tt_token`` leaves out a first detailed route of 38 minutes that the
