@@ -54,7 +54,7 @@ Results
 -------
 
 Measured by ``make coverage`` on the data of ``make test`` from ``.ci/run`` in a fresh clone of
-commit 817039b, on 157 tests (99 top-level, 58 unit), all of which passed and were counted.
+commit 3927b9a, on 157 tests (99 top-level, 58 unit), all of which passed and were counted.
 
 =============  =======================================  =======
 Check          Result                                   Verdict

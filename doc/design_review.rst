@@ -153,7 +153,7 @@ Runs
 ----
 
 Every test named in the table is part of ``make test``, the ``tt_link_rx`` unit test ``flush``
-included, and all of them passed in ``.ci/run`` on commit 817039b ("Verification", section
+included, and all of them passed in ``.ci/run`` on commit 3927b9a ("Verification", section
 "Results"). The SVA properties of R1 are bound into
 ``tt_token`` in every top-level test and in every ``tt_token`` unit test. ``make model`` found no
 error on commit eee0efd ("Protocol model", section "Sizes and results"), and ``make model-faults``

@@ -358,7 +358,7 @@ Results
 -------
 
 The targets are the requirements' figures. ``make test``, ``make coverage``, ``make formal``,
-``make mutants`` and ``make ci`` are from ``.ci/run`` in a fresh clone of commit 817039b with an
+``make mutants`` and ``make ci`` are from ``.ci/run`` in a fresh clone of commit 3927b9a with an
 empty HOME, and ``make test-long`` was run on commit eee0efd, whose RTL and tests are the same.
 
 ==================  ============================  ==================================================
@@ -410,9 +410,8 @@ Make target         Target                        Result
 ``make mutants``    every mutant killed,          28 of 30 killed, M22 waived, M19 equivalent from
                     equivalent or waived          its resolution
 ``make ci``         half an hour                  231 checks passed, none failed. ``.ci/run`` took
-                                                  34 minutes with ``CI_JOBS=4`` beside two layouts
-                                                  on the same 8 cores, ``make test`` 18 of them. It
-                                                  has not been timed on a quiet machine
+                                                  17 min 1 s on the quiet 8-core machine,
+                                                  ``make test`` 10 min 39 s of it
 ==================  ============================  ==================================================
 
 To show that the testbench's own checks can fail, we applied deliberate test bugs to copies of the
