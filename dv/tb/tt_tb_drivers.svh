@@ -139,41 +139,41 @@
   // Longest wait of each kind of access, from the table of section "Access waits" of the
   // interface specification
   function automatic int access_wait_limit(bit write, logic [15:0] addr);
-    logic [3:0]  page;
-    logic [11:0] offset;
-    int          limit;
-    bit          startup;
+    logic [3:0] page;
+    int         limit;
+    bit         startup;
     page = addr[15:12];
-    offset = addr[11:0];
     startup = (q < INIT_XINGS);
     case (page)
       4'd0: begin
         if (!write) limit = 5;
-        else if (offset == 12'h040 || offset == 12'h044 || offset >= 12'h100) limit = APB_WAIT_LIMIT;
+        else if (addr == 16'(REG_SWAP_AT) || addr == 16'(REG_SNAP_AT) ||
+                 addr >= 16'(REG_ALIGN_LATENCY))
+          limit = APB_WAIT_LIMIT;
         else limit = 7;
       end
       4'd1: limit = 10;
       4'd2: begin
-        if (write && offset == 12'h080) limit = APB_WAIT_LIMIT;
-        else if (offset == 12'h084) limit = 23;
+        if (write && addr == 16'(REG_ROW_WRITE)) limit = APB_WAIT_LIMIT;
+        else if (addr == 16'(REG_ROW_READ)) limit = 23;
         else limit = 17;
         if (startup && limit < 18) limit = 18;
       end
       4'd3: begin
-        if (write && offset < 12'h100) limit = APB_WAIT_LIMIT;
-        else if (!write && offset >= 12'h100 && offset < 12'h500 && offset[2:0] == 3'd0)
+        if (write && addr < 16'(REG_RAW)) limit = APB_WAIT_LIMIT;
+        else if (!write && addr >= 16'(REG_RAW) && addr < 16'(REG_MB_RAW) && addr[2:0] == 3'd0)
           limit = APB_WAIT_LIMIT;
         else limit = 4;
         if (startup && limit < 66) limit = 66;
       end
-      4'd4: limit = (write && offset == 12'h000) ? APB_WAIT_LIMIT : 7;
+      4'd4: limit = (write && addr == 16'(REG_RECLAIM)) ? APB_WAIT_LIMIT : 7;
       4'd5: begin
-        limit = (offset < 12'h400) ? APB_WAIT_LIMIT : 5;
+        limit = (addr < 16'(REG_INITIATES)) ? APB_WAIT_LIMIT : 5;
         if (startup && limit < 134) limit = 134;
       end
       4'd6: limit = 6;
       4'd7: limit = 4;
-      default: limit = (offset[2:0] == 3'd0) ? LUMI_BIN_WAIT : 4;
+      default: limit = (addr[2:0] == 3'd0) ? LUMI_BIN_WAIT : 4;
     endcase
     return limit;
   endfunction
