@@ -5,6 +5,7 @@ import argparse
 import csv
 import os
 import re
+import shutil
 import subprocess
 import sys
 import tempfile
@@ -74,6 +75,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     jobs = max(1, args.jobs)
+    # A full disk shows only as failed builds, so the room at the start goes into the log.
+    root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+    print(f"jobs {jobs}, disk free {shutil.disk_usage(root).free / 2**30:.1f} GiB")
     pending = stages(jobs)
     running = []
     finished = set()

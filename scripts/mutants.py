@@ -173,11 +173,37 @@ def cache_env(build):
     if shutil.which("ccache") is None:
         return {}
     return {"OBJCACHE": "ccache", "CCACHE_DIR": os.path.join(build, "ccache"),
-            "CCACHE_BASEDIR": build, "CCACHE_SLOPPINESS": "pch_defines,time_macros"}
+            "CCACHE_BASEDIR": build, "CCACHE_SLOPPINESS": "pch_defines,time_macros",
+            "CCACHE_MAXSIZE": "2G"}
+
+
+def build_log_tail(work, lines=15):
+    """Last lines of every simulator build log in a mutant copy, for a build that failed."""
+    tails = []
+    for base, _, files in os.walk(os.path.join(work, "build")):
+        if "build.log" in files:
+            with open(os.path.join(base, "build.log"), errors="replace") as handle:
+                text = handle.read().splitlines()[-lines:]
+            tails.append(f"{os.path.relpath(base, work)}/build.log:\n" + "\n".join(text))
+    return "\n".join(tails)
 
 
 def run_one(row, build):
+    """Verdict of one mutant. Its copy is removed afterwards and its log kept beside it."""
     work = os.path.join(build, row["id"])
+    try:
+        row, verdict, tail = test_one(row, work, build)
+        with open(work + ".log", "w") as handle:
+            handle.write(tail)
+        if verdict == "no-build":
+            tail = tail[-400:] + "\n" + build_log_tail(work)
+        return row, verdict, tail[-2000:] if verdict == "no-build" else tail[-400:]
+    finally:
+        # About 0.5 GB a copy, so the whole table would need 15 GB of disk if they were kept.
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def test_one(row, work, build):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for part in ("rtl", "dv", "sw", "formal", "Makefile", "scripts"):
@@ -215,16 +241,16 @@ def run_one(row, build):
         tests = re.findall(r"^(?:PASS|FAIL|KNOWN) ", proc.stdout, re.M)
         counts.append((proc.returncode, closing[-1] if closing and tests else None))
     if "BUILD FAILED" in log or "build failed" in log.lower():
-        return row, "no-build", log[-400:]
+        return row, "no-build", log
     # A runner that ran no test, or stopped without a count, leaves the mutant undecided.
     undecided = [closing is None or (code != 0 and closing[1] == "0") for code, closing in counts]
     if not counts or any(undecided):
-        return row, "not-run", log[-400:]
+        return row, "not-run", log
     # A test stopped by its wall-clock limit has not caught the mutant.
     failures = [line for line in log.splitlines() if line.startswith("FAIL")]
     if any(not TIME_OUT.search(line) for line in failures):
-        return row, "killed", log[-400:]
-    return row, "timed-out" if failures else "survived", log[-400:]
+        return row, "killed", log
+    return row, "timed-out" if failures else "survived", log
 
 
 EQY_TEMPLATE = """[gold]
