@@ -41,7 +41,7 @@ Faults and fixes
      - A luminosity bin not hit during one active interval reads back the sum from two
        activations earlier, because its one-bit epoch matches again.
      - high
-          - A background scrub rewrites the stale bins of the frozen table as zero in the table's
+     - A background scrub rewrites the stale bins of the frozen table as zero in the table's
        epoch. The scrub ends within 1024 crossings of its swap, and the next luminosity swap is
        raised no earlier than that (see S4).
      - ``lumi`` (a bin idle for an interval, then three swaps), ``lumi_swap_scrub``, SVA
@@ -126,7 +126,7 @@ Faults and fixes
      - medium
      - A response accepted in crossing a is checked and staged in crossing a+1 and can take slot
        a+2.
-          - ``corner`` (response into an empty FIFO), ``make model``
+     - ``corner`` (response into an empty FIFO), ``make model``
    * - S4
      - A ``LUMI_SWAP_AT`` write issued while the scrub runs holds ``pready_o`` low for about
        8,200 cycles, which stalls the processor and trips the bus time-outs of an interconnect.

@@ -398,7 +398,7 @@ Make target         Target                        Result
                                                   during a swap). 936 token and luminosity accesses
                                                   refused before crossing 1024
 ``make test``       shadow registers and swaps    17 of 20 register groups in ``shadow`` and 3 in
-                    effective from their crossing ``rates``. 5 swap pairs per build, the closest 25
+                    effective at their crossing   ``rates``. 5 swap pairs per build, the closest 25
                                                   crossings apart
 ``make test``       every test passes             99 top-level tests on four builds and 58 unit
                                                   tests
