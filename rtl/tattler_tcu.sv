@@ -285,7 +285,8 @@ module tattler_tcu
 
   // TOP-LEVEL INVARIANTS
   `TT_ASSERT(cmd_only_on_phase0, cmd_valid_o |-> (phase == '0))
-  `TT_ASSERT(cmd_every_crossing, (marker.valid && phase == '0 && marker.xnum >= 4) |-> cmd_valid_o)
+  `TT_ASSERT(cmd_every_crossing,
+             (marker.valid && phase == '0 && (marker.run || marker.xnum >= 4)) |-> cmd_valid_o)
   `TT_ASSERT(record_last, m_axis_tt_tvalid_o |-> m_axis_tt_tlast_o)
   `TT_ASSERT(record_stable,
              (m_axis_tt_tvalid_o && !m_axis_tt_tready_i) |=> (m_axis_tt_tvalid_o && $stable

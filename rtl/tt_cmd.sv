@@ -295,8 +295,9 @@ module tt_cmd
     end
   end
 
-  // Slot q+1 is counted from q >= 3, so cmd_valid_o starts at crossing 4.
-  assign slot_counted = marker_i.valid && ((marker_i.xnum[XNUM_BITS-1:2] != '0) ||
+  // Slot q+1 is counted from q >= 3, so cmd_valid_o starts at crossing 4. The run bit holds it
+  // through the wrap of the crossing number, which restarts xnum at 0 but not q.
+  assign slot_counted = marker_i.valid && (marker_i.run || (marker_i.xnum[XNUM_BITS-1:2] != '0) ||
                                            (marker_i.xnum[1:0] == 2'd3));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -532,7 +533,8 @@ module tt_cmd
   `TT_ASSERT(cmd_only_phase0, cmd_valid_o |-> at_phase[0])
   `TT_ASSERT(one_command_per_crossing, cmd_valid_o |=> !cmd_valid_o)
   `TT_ASSERT(command_every_crossing,
-             (at_phase[0] && marker_i.valid && (marker_i.xnum >= 4)) |-> cmd_valid_o)
+             (at_phase[0] && marker_i.valid && (marker_i.run || (marker_i.xnum >= 4)))
+             |-> cmd_valid_o)
   `TT_ASSERT(slot_latency, (cmd_valid_o && sent_valid_q) |-> (marker_i.xnum == sent_slot_q))
   `TT_ASSERT(response_from_fifo, sent_response |-> (slot_resp_valid && !sent_initiate_q))
   `TT_ASSERT(initiate_has_token, sent_initiate |-> (cmd_word_q.token != '0))
