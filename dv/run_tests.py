@@ -68,6 +68,8 @@ TESTS = [
     ("blank_rows", ["default", "small"], [1], 300),
     ("lumi_swap_scrub", ["default", "small"], [1], 600),
     ("startup_access", ["default", "small"], [1], 300),
+    ("xnum_wrap", ["default", "small"], [1], 300),
+    ("staging_latch", ["default", "small"], [1], 900),
 ]
 
 LONG_TESTS = [

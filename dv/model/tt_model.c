@@ -320,7 +320,6 @@ static struct {
   uint32_t xid_load_value;
   uint32_t action_mask_hold;
   int latch_valid[16];
-  uint32_t latch_addr[16];
   uint32_t latch_value[16];
   int64_t snapshots[2]; /* latest first */
 
@@ -1602,13 +1601,12 @@ int tt_model_apb_read(int addr, int *data) {
   int known = settled(r.predict);
   if (r.counter48) {
     uint32_t page = address >> 12;
-    uint32_t low_address = address & ~TT_HIGH_WORD;
     if (!(address & TT_HIGH_WORD)) {
       m.latch_valid[page] = known;
-      m.latch_addr[page] = low_address;
       m.latch_value[page] = decode(address | TT_HIGH_WORD).value;
     } else {
-      if (!m.latch_valid[page] || m.latch_addr[page] != low_address) return 0;
+      /* Any high word of the page returns the latch, also that of another register. */
+      if (!m.latch_valid[page]) return 0;
       r.value = m.latch_value[page];
       known = 1;
     }

@@ -806,6 +806,49 @@ static void test_snapshot(void) {
   CHECK(tt_model_apb_read((int)(TT_RAW(0) + TT_HIGH_WORD), &data) == 0, "high word without a latch");
 }
 
+/* HIGH-WORD LATCH */
+static void test_latch(void) {
+  start(4, 16, 256, 4);
+  swap_soon();
+  run_to(1100);
+  write_ok(TT_LUMI_SWAP_AT, 1200);
+  run_to(1200);
+  tb.lumi = 0xFFFF;
+  tb.pol = 5;
+  run_to(1200 + 65600);
+  tb.lumi = 0x1234;
+  tb.pol = 6;
+  crossing();
+  tb.lumi = 0;
+  tb.pol = 0;
+  int64_t s = tb.now + 2;
+  write_ok(TT_LUMI_SWAP_AT, (uint32_t)s);
+  run_to(s + 4);
+
+  uint64_t five = read48(TT_LUMI_BIN(5)), six = read48(TT_LUMI_BIN(6));
+  CHECK(five >> 32 == 1 && six == 0x1234, "bins 5 and 6: %llx %llx", (unsigned long long)five,
+        (unsigned long long)six);
+  read_ok(TT_LUMI_BIN(5));
+  CHECK(read_ok(TT_LUMI_BIN(6) + TT_HIGH_WORD) == 1, "bin 6 high word after the low word of bin 5");
+  CHECK(read_ok(TT_LUMI_BIN(7) + TT_HIGH_WORD) == 1, "latch held over a second high-word read");
+  read_ok(TT_LUMI_BIN(6));
+  CHECK(read_ok(TT_LUMI_BIN(5) + TT_HIGH_WORD) == 0, "bin 5 high word after the low word of bin 6");
+
+  /* bin 600 is on the next page, whose latch is its own */
+  read_ok(TT_LUMI_BIN(5));
+  read_ok(TT_LUMI_BIN(600));
+  CHECK(read_ok(TT_LUMI_BIN(6) + TT_HIGH_WORD) == 1, "page of bin 5 after a low-word read of bin 600");
+  CHECK(read_ok(TT_LUMI_BIN(601) + TT_HIGH_WORD) == 0, "page of bin 600 after a low-word read of bin 5");
+
+  /* a low word read while either table may show leaves the latch unknown */
+  write_ok(TT_LUMI_SWAP_AT, (uint32_t)(s + 1100));
+  run_to(s + 1100);
+  int data;
+  CHECK(tt_model_apb_read((int)TT_LUMI_BIN(5), &data) == 0, "low word predicted during the swap");
+  CHECK(tt_model_apb_read((int)(TT_LUMI_BIN(6) + TT_HIGH_WORD), &data) == 0,
+        "high word predicted from an unknown latch");
+}
+
 /* PRESCALE AND MINIMUM BIAS */
 static void test_prescale(void) {
   start(4, 16, 256, 4);
@@ -842,7 +885,12 @@ static void test_prescale(void) {
 static void test_registers(void) {
   start(8, 32, 1024, 16);
   int data;
-  CHECK(read_ok(TT_ID) == TT_ID_VALUE, "ID");
+  uint32_t id = read_ok(TT_ID);
+  CHECK(id == TT_ID_VALUE, "ID %08x", id);
+  CHECK(TT_ID_MAGIC_FIELD(id) == TT_ID_MAGIC, "ID %08x magic %04x", id, TT_ID_MAGIC_FIELD(id));
+  CHECK(TT_ID_MAJOR(id) == TT_VERSION_MAJOR && TT_ID_MINOR(id) == TT_VERSION_MINOR,
+        "ID %08x reads version %u.%u, expected %u.%u", id, TT_ID_MAJOR(id), TT_ID_MINOR(id),
+        TT_VERSION_MAJOR, TT_VERSION_MINOR);
   CHECK(read_ok(TT_PARAMS) == (8u | (32u << 8) | (10u << 16) | (16u << 24)), "PARAMS");
   CHECK(tt_model_apb_write(TT_ID, 1) == 1, "write to ID accepted");
   CHECK(tt_model_apb_write(0x0008, 1) == 1, "unmapped write accepted");
@@ -1638,6 +1686,7 @@ int main(void) {
   test_link();
   test_busy();
   test_snapshot();
+  test_latch();
   test_prescale();
   test_registers();
   test_ring();

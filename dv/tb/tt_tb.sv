@@ -147,6 +147,8 @@ module tt_tb;
   `include "tt_tb_tests_closure.svh"
   `include "tt_tb_tests_rows.svh"
   `include "tt_tb_tests_access.svh"
+  `include "tt_tb_tests_wrap.svh"
+  `include "tt_tb_tests_staging.svh"
 
   // ERRORS AND END OF TEST
   function automatic void fail(string message);

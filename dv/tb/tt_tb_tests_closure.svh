@@ -483,7 +483,7 @@
     if (sums[5] < 64'h1_0000_0000) fail("LUMI_BIN[5] did not pass 2^32");
 
     // The high word returns the value latched by the last low-word read of the page, also
-    // when it belongs to another bin. The model does not predict this read.
+    // when it belongs to another bin.
     apb_read(REG_LUMI_BIN + 8 * 5, low);
     apb_read(REG_LUMI_BIN + 8 * 6 + 4, high);
     if (high != 32'(sums[5] >> 32)) begin
