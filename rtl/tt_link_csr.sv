@@ -8,6 +8,7 @@ module tt_link_csr
     input logic clk_i,
     input logic rst_ni,
     input logic answer_ok_i,  // bus answers allowed
+    input logic crossing_start_i,
     input logic snap_i,
     // events of running crossings
     input logic [N_CHANNELS-1:0] crc_error_i,
@@ -136,6 +137,8 @@ module tt_link_csr
   logic [WORD_BITS-1:0] auto_mask_q;
   logic [WORD_BITS-1:0] sw_mask_written;
   logic [WORD_BITS-1:0] clear_bits;
+  logic [WORD_BITS-1:0] clear_now;
+  logic [WORD_BITS-1:0] cleared_q;  // clears completed in this crossing
 
   always_comb begin
     sw_mask_written = sw_mask_q;
@@ -148,16 +151,23 @@ module tt_link_csr
     end
   end
 
+  // The report of a window end comes late in its crossing, after the clears of that crossing,
+  // which must still win over the masks it sets. So the clears of a crossing are kept until it
+  // ends.
+  assign clear_now = clear_auto_mask ? clear_bits : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sw_mask_q   <= '0;
       auto_mask_q <= '0;
+      cleared_q   <= '0;
     end else begin
       if (write_sw_mask) begin
         sw_mask_q <= sw_mask_written;
       end
-      auto_mask_q <= (auto_mask_q & ~(clear_auto_mask ? clear_bits : '0)) |
-                     (rate_report_i ? auto_set_i : '0);
+      auto_mask_q <= (auto_mask_q & ~clear_now) |
+                     (rate_report_i ? auto_set_i & ~(cleared_q | clear_now) : '0);
+      cleared_q   <= (crossing_start_i ? '0 : cleared_q) | clear_now;
     end
   end
 

@@ -216,24 +216,25 @@ module tt_link_rx
   assign snap      = marker_i.valid && marker_i.snap && phase_q == SNAP_PHASE;
 
   tt_link_csr u_csr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .answer_ok_i   (answer_ok),
-      .snap_i        (snap),
-      .crc_error_i   (crc_error),
-      .slip_i        (slip),
-      .missing_i     (missing_q),
-      .rate_report_i (rate_report),
-      .hot_events_i  (hot_events),
-      .stuck_events_i(stuck_events),
-      .auto_set_i    (auto_set),
-      .hot_i         (hot),
-      .stuck1_i      (stuck1),
-      .stuck0_i      (stuck0),
-      .sw_mask_o     (sw_mask),
-      .auto_mask_o   (auto_mask),
-      .bus_req_i     (bus_req_i),
-      .bus_rsp_o     (bus_rsp_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .answer_ok_i     (answer_ok),
+      .crossing_start_i(phase_q == '0),
+      .snap_i          (snap),
+      .crc_error_i     (crc_error),
+      .slip_i          (slip),
+      .missing_i       (missing_q),
+      .rate_report_i   (rate_report),
+      .hot_events_i    (hot_events),
+      .stuck_events_i  (stuck_events),
+      .auto_set_i      (auto_set),
+      .hot_i           (hot),
+      .stuck1_i        (stuck1),
+      .stuck0_i        (stuck0),
+      .sw_mask_o       (sw_mask),
+      .auto_mask_o     (auto_mask),
+      .bus_req_i       (bus_req_i),
+      .bus_rsp_o       (bus_rsp_o)
   );
 
   // ALIGNED WORD
