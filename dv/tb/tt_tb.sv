@@ -149,6 +149,10 @@ module tt_tb;
   `include "tt_tb_tests_access.svh"
   `include "tt_tb_tests_wrap.svh"
   `include "tt_tb_tests_staging.svh"
+  `include "tt_tb_tests_edges.svh"
+  `include "tt_tb_tests_worst.svh"
+  `include "tt_tb_tests_windows.svh"
+  `include "tt_tb_tests_mixed.svh"
 
   // ERRORS AND END OF TEST
   function automatic void fail(string message);
