@@ -74,10 +74,11 @@ No line was missed. The summary lists one branch arm that no test reached, line 
 
 The arm of ``tt_token`` is the fall-through of the state RAM schedule after the last phase. The
 phase bits come from ``tt_phase_copy``, a register that has exactly one bit set from the second
-cycle after reset on, and is all zero only in the first, when the initialisation of the state
-RAM is already running and takes the first branch. We read this in the RTL, and the assertion
-``copies_agree`` of ``tt_phase_copy`` checks the one-hot property in every test, so the arm cannot
-be reached. It is not excluded, because the exclusion list keeps whole lines only.
+cycle after reset on, and is all zero only in the first, when the initialisation of the state RAM is
+already running and takes the first branch. We read this in the RTL. The assertions of
+``tt_phase_copy`` check in every test that the copies agree with the phase and hold at most one set
+bit, but they allow all bits clear, so that the arm is never reached after the first cycle rests on
+that reading. It is not excluded, because the exclusion list keeps whole lines only.
 
 Cover points
 ------------

@@ -1,10 +1,10 @@
 Design review
 =============
 
-We reviewed the planned design against the requirements alone, before any RTL was written.
-Concrete cases were worked through it, and every fault that a case could show was recorded. A
-second reading added the cases S1 to S3. S4 and S5 came later, from an analysis of the longest APB
-waits of the RTL, and their fixes changed the specification. The table keeps each fault, its fix
+We worked concrete cases through the planned design against the requirements and recorded every
+fault that a case could show. R1 to R11 and S1 to S3 are faults of the plan. S4 to S7 were found
+in the RTL, S4 and S5 by an analysis of the longest APB waits, S6 by a reading of the command slot
+and S7 by a test of the rate window ends, and the fixes of S4 and S5 changed the specification. The table gives each fault, its fix
 and the test or run that covers it.
 
 Faults and fixes
@@ -67,7 +67,9 @@ Faults and fixes
      - A second swap requested during the class-bank copy activates a bank that is half old and
        half new.
      - medium
-     - Writes that request a swap, and table writes, wait while the previous swap's copy runs.
+     - Writes that request a swap, and table writes, wait while the previous swap's bank copy
+       runs. In the RTL only the action table copies its bank, and the class table flips the rows
+       written since the last swap.
      - ``swaps`` (five pairs of swaps as close as software can request them, with class banks
        that differ)
    * - R7
@@ -145,8 +147,26 @@ Faults and fixes
      - high
      - A read takes any cycle without a scrub write, at most one every 16 cycles while the scrub
        runs, so a read waits at most 26 cycles and the scrub ends by ``r+975``.
-     - ``lumi_swap_scrub``, ``lumi_scrub_read``, SVA ``read_issued_in_time``,
-       ``scrub_within_cycles`` and ``scrub_done_at_lumi_limit``
+     - ``lumi_swap_scrub``, ``lumi_scrub_read``, ``wait_worst`` (4,095 stale bins with reads back
+       to back), SVA ``read_issued_in_time``, ``scrub_within_cycles`` and
+       ``scrub_done_at_lumi_limit``
+   * - S6
+     - After the wrap of the 32-bit crossing number, every 2^32 crossings (107 s), ``cmd_valid_o``
+       stays low for three slots while the decisions go on, so an Initiate in them pops a token
+       and sends a record with no command on the port.
+     - high
+     - The command slot is counted while the run bit of the crossing marker is set, which holds
+       from crossing 1024 until reset, as well as from crossing 3 on.
+     - ``xnum_wrap`` (the crossing-number counter moved forward so that it wraps at crossing
+       65,536), SVA ``cmd_every_crossing`` and ``command_every_crossing``
+   * - S7
+     - An ``AUTO_MASK`` clear completed in the crossing of a rate window end is lost when that
+       window end sets the bit, because the window end reaches the mask register in phase 7 and the
+       clear completes in phases 1 to 4. The bit stays masked, so a class that reads it cannot fire.
+     - medium
+     - The clears of a crossing are kept until its end and taken out of the masks that a window
+       end sets in it.
+     - ``rate_windows`` (clears completed in the crossing before a window end, in it and after it)
 
 
 Runs

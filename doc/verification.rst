@@ -2,15 +2,18 @@ Verification
 ============
 
 The top-level testbench drives ``tattler_tcu`` through its ports only and compares it with the C
-reference model, which it calls over DPI-C. Every event of a port crossing is reported to the
-model in cycle order, the model then runs the crossing, and its results are compared with what the
-block presents. Rules that the model does not predict, or that we want checked by a second
-implementation, are checked by the testbench itself from the interface specification. The
-testbench never reads a value from inside the block.
+reference model, which it calls over DPI-C. Every event of a port crossing is reported to the model
+in cycle order, the model then runs the crossing, and its results are compared with what the block
+presents. Rules that the model does not predict, or that we want checked by a second implementation,
+are checked by the testbench itself from the interface specification. The testbench reads no value
+from inside the block, with two exceptions that set up a case and never give an expected value:
+``lumi_swap_scrub`` times its accesses by the scrub's busy net, and ``xnum_wrap`` moves the
+crossing-number counter forward and reads the marker to show that the wrap is reached.
 
-``tt_token`` and ``tt_link_rx`` also have unit testbenches with references of their own.
-SymbiYosys proves token conservation and response ordering at small sizes, the same properties run
-as concurrent SVA in simulation, and one-line RTL mutants show that the tests catch faults.
+``tt_token`` and ``tt_link_rx`` also have unit testbenches with references of their own. SymbiYosys
+proves token conservation at small pools and response ordering at the full FIFO depth, the same
+properties run as concurrent SVA in simulation, and one-line RTL mutants show that the tests catch
+faults.
 
 Testbench
 ---------
@@ -95,8 +98,8 @@ The live registers (``STATUS``, ``IRQ_STATUS``, ``XNUM``, ``XID``, ``FREE_COUNT`
 section "Live registers". Reads that may return either of two values are not compared: a snapshot
 counter or a luminosity bin in crossings ``s`` to ``s+3``, and the rate flags at a window end. The
 ``STATUS`` busy bits are left out from crossing ``s+4`` of their raise up to the bound of that
-section (64 crossings for a swap or snapshot, 1,024 for a luminosity swap), while every other bit
-of the same read is compared.
+section (crossing ``s+60`` for a swap or snapshot, 1,024 crossings for a luminosity swap), while
+every other bit of the same read is compared.
 
 Checks
 ------
@@ -167,128 +170,166 @@ Variant      Channels, classes, tokens, depth    Tests
 ===========  ==================================  ==========================================
 ``default``  16, 64, 4096, 32                    every test
 ``small``    4, 16, 256, 4                       every test except ``long``
-``narrow``   4, 64, 4096, 32                     ``smoke``, ``random``
-``wide``     16, 16, 256, 4                      ``smoke``, ``random``
+``narrow``   4, 64, 4096, 32                     every test except ``rates``, ``lumi_wide``,
+                                                 ``staging_latch``, ``xnum_wrap``,
+                                                 ``rule_edges``, ``wait_worst``,
+                                                 ``rate_windows`` and ``long``, seed 1 only
+``wide``     16, 16, 256, 4                      as ``narrow``
+``mid``      7, 24, 1024, 13                     ``smoke``, ``random``
 ===========  ==================================  ==========================================
+
+The ``mid`` build takes values inside the ranges that the others leave out: two RAMs per lane row
+(7 to 14 channels), two lanes per class RAM (24 and 32 classes) and a depth that is not a power of
+two.
 
 Tests
 -----
 
-===================  ===============================================================================
-Test                 Stimulus and what it checks
-===================  ===============================================================================
-``smoke``            a few classes, actions, factors and two swaps, clean traffic, error accesses
-``random``           random classes, deadtime, busy hold and masks, traffic with responses, returns
-                     and record backpressure
-``crc``              every 1-, 2- and 3-bit error of the 44-bit frame. No class may fire, and
-                     ``CRC_ERRORS`` must equal the frames corrupted
-``links``            missing, extra and out-of-window frames, slips either way, strobe faults,
-                     alignment latency changes
-``reset``            resets at random phases, APB and stream accesses in the first cycle after, ID
-                     loads
-``tokens``           duplicate, unknown and stale returns, races, Abort behind 40 entries
-``token_random``     random returns with faults, conservation checks at quiet points
-``long``             the same for 10^6 crossings (``make test-long`` only)
-``resp_bound``       saturating triggers and a full-rate response burst up to a full FIFO
-``deadtime``         each deadtime rule alone, then together, with the veto counters
-``history``          past and future windows 0 to 3 and 2,047, a stalled record stream
-``lumi``             bin sequences, swaps on a bin, idle bins, swaps on a trigger crossing
-``corner``           old frames after an ID load, lowered factors, responses into an empty FIFO
-``veto``             hot, software-masked and stuck-at-zero veto bits. The class must fire exactly
-                     on its low-veto crossings before the mask and never from the mask crossing on
-``rates``            stuck and hot bits over two rate windows with automatic masks and the sticky
-                     bits after each window end. ``NOFIRE``, ``HOT_THRESHOLD`` and ``LINK_CTRL`` are
-                     swapped in mid-window while channel 3 carries no frame, so two bits exceed the
-                     threshold by exactly one and are flagged hot only if the swap takes effect at
-                     its crossing
-``irq``              every request's pending bit and both luminosity tables, then one case per fault
-                     kind, 18 in all, covering every sticky bit but hot and stuck. Each case must
-                     step its counter and set its own sticky bit and no other, ``irq_o`` must follow
-                     ``IRQ_ENABLE``, and only W1C of its own bit may clear it
-``busy``             pulses with gaps around the hold on 24 partitions, demand triggers and minimum
-                     bias, ``BUSY_HOLD`` swapped through eight values from 0 to 64, ``GLITCHES``
-                     read after each
-``minbias``          the minimum-bias entry alone with factors from 0 to 200 and minimum gaps 0 to
-                     3, every slot and ``MB_RAW`` and ``MB_ACCEPTED`` predicted from the testbench's
-                     own counter
-``shadow``           every shadow register other than the three of ``rates`` swapped ten crossings
-                     ahead under traffic, and ``AGE_LIMIT`` swapped so that a scan falls in ``s+2``
-                     (old limit) and ``s+3`` (new)
-``swaps``            five pairs of swaps as close as software can request them, with tables that
-                     differ per bank, a snapshot and a swap on one trigger crossing, and ``RAW[k]``
-                     and ``ACCEPTED[k]`` read from ``s+4``, ``ACCEPTED`` also counted from the
-                     records
-``meet``             every row of "Requests that meet" up to the APB access during a background
-                     copy, returns at issue from each port, each race in both orders, swaps,
-                     snapshots and luminosity swaps on a trigger crossing alone and together, and
-                     table accesses over every phase around a swap
-``limits``           the stale FIFO filled, found again and drained, the free list emptied, and the
-                     token, history, bucket and gap rules blocking one Initiate together.
-                     ``STALE_FOUND`` must read 16, 16 and 20, and each veto counter must step by the
-                     crossings between two snapshots
-``nofire_readback``  every ``NOFIRE``, page-0 shadow and read-write register, ``SW_MASK``,
-                     ``FACTOR`` and action entry written with distinct values and bits beyond each
-                     field, read back before and after a swap
-``age_wrap``         ``AGE_LIMIT`` above, equal to and below ``q >> 8`` early in a run, tokens
-                     issued in the crossing that scans them, limits 0xFFFF, 0x8000 plus the coarse
-                     number and 1. Every ``STALE`` entry must be outstanding
-``busy_reset``       busy lines high from reset until shortly before crossing 0, a ``BUSY_HOLD`` of
-                     several thousand cycles, and triggers on classes that need those partitions
-                     idle
-``live_reads``       random traffic with reads of every live register at random cycles, random
-                     ``IRQ_STATUS`` clears and ``IRQ_ENABLE`` values
-``align_window``     ``ALIGN_LATENCY`` equal to ``ALIGN_DEPTH`` with channels arriving up to three
-                     crossings late, single frames at distances ``ALIGN_DEPTH + 1``, ``ALIGN_DEPTH``
-                     and 0, and a latency above the depth, every slot predicted by the testbench
-                     (only the frame at ``ALIGN_DEPTH`` may fire)
-``class_priority``   every class alone, every neighbouring pair (so every lane-group boundary),
-                     every class against the last, disabled classes, factor 0 and the whole aligned
-                     word. The trigger word must be the lowest class that can fire, and Ignore where
-                     none may
-``prescale_limits``  factor 2 with ``MIN_GAP`` 2, so that every second pass is vetoed and still
-                     clears the counter, factors 0x800002 and 0x1000002 (taken as 2),
-                     ``MINBIAS_FACTOR`` 0x800003, every slot predicted by the testbench
-``lumi_scrub_read``  three luminosity swaps under triggers, ``LUMI_BIN`` read from ``s+4`` while
-                     ``STATUS`` shows the scrub, then a ``LUMI_SWAP_AT`` write during a scrub. It
-                     fails when no read meets a running scrub or the scrub still shows 1,100
-                     crossings after the swap
-``lumi_swap_scrub``  luminosity swap writes in the first and last cycle of the scrub and an access
-                     right after it, checked against the model
-``startup_access``   accesses to the token and luminosity pages before and at crossing 1024, which
-                     must be refused before it
-``regmap``           reads of every word of pages 0 to 7 and every 16th of pages 8 to 15,
-                     misaligned, read-only, read-pop, unmapped and partial-strobe accesses under
-                     triggers, ``pslverr_o`` against the testbench's own decode, then the
-                     action-mask staging, staging bits beyond the build's word and a class row
-                     beyond the build's classes
-``return_arbiter``   saturating triggers, unknown returns waiting on all three ports and ``RECLAIM``
-                     written back to back for 600 crossings. No waiting source may be passed by more
-                     than three grants of the others
-``realign``          links numbering frames from their own count through three block resets, each
-                     followed by a crossing-ID load, and in the last two rounds a one-crossing move
-                     of every link. ``SLIPS`` and ``MISSING`` must step as the numbering gives, no
-                     slot may Initiate early, sticky bits must stay clear once settled, and classes
-                     must fire again
-``xnum_start``       resets of 2 to 12 cycles, each followed by reads of ``XNUM``, ``XID`` and
-                     ``STATUS`` until each has been read in every cycle from before the locking
-                     strobe to crossing 0, with requests written before crossing 0 in every fourth
-                     round. ``XNUM`` and ``XID`` must read zero before crossing 0, and the locked
-                     and pending bits must be set from the cycle after the strobe or the write
-``status_edges``     ``STATUS`` read back to back across phase 0 of crossing 1024, across the raise
-                     of five requests and behind each request write, compared with no margin. A read
-                     is needed in phase 8 before and phase 2 after both edges
-``lumi_wide``        luminosity of about 0xFFFF in two bins for the 70,000 crossings between two
-                     swaps, compared with the model and the testbench's own sums. Bin 5 must pass
-                     2^32, and the high word of bin 6 read after bin 5 must return the high word
-                     latched from bin 5
-``far_request``      every request register written 2^31 - 1 crossings ahead (pending, not late),
-                     then five crossings ahead, then 2^31 and more ahead, raised in the next
-                     crossing as late with ``IRQ_STATUS`` bit 1 and ``LATE_REQUESTS`` stepping
-``blank_rows``       class rows read after power-up, after swaps and writes in several orders, and
-                     after a block reset, after which every row must read as zero and no slot may
-                     Initiate. ``INPUT_COUNT`` of a class never active with a written row must count
-                     every running crossing
-===================  ===============================================================================
+=======================  ===============================================================================
+Test                     Stimulus and what it checks
+=======================  ===============================================================================
+``smoke``                a few classes, actions, factors and two swaps, clean traffic, error accesses
+``random``               random classes, deadtime, busy hold and masks, traffic with responses, returns
+                         and record backpressure
+``crc``                  every 1-, 2- and 3-bit error of the 44-bit frame. No class may fire, and
+                         ``CRC_ERRORS`` must equal the frames corrupted
+``links``                missing, extra and out-of-window frames, slips either way, strobe faults,
+                         alignment latency changes
+``reset``                resets at random phases, APB and stream accesses in the first cycle after, ID
+                         loads
+``tokens``               duplicate, unknown and stale returns, races, Abort behind 40 entries
+``token_random``         random returns with faults, conservation checks at quiet points
+``long``                 the same for 10^6 crossings (``make test-long`` only)
+``resp_bound``           saturating triggers and a full-rate response burst up to a full FIFO
+``deadtime``             each deadtime rule alone, then together, with the veto counters
+``history``              past and future windows 0 to 3 and 2,047, a stalled record stream
+``lumi``                 bin sequences, swaps on a bin, idle bins, swaps on a trigger crossing
+``corner``               old frames after an ID load, lowered factors, responses into an empty FIFO
+``veto``                 hot, software-masked and stuck-at-zero veto bits. The class must fire exactly
+                         on its low-veto crossings before the mask and never from the mask crossing on
+``rates``                stuck and hot bits over two rate windows with automatic masks and the sticky
+                         bits after each window end. ``NOFIRE``, ``HOT_THRESHOLD`` and ``LINK_CTRL`` are
+                         swapped in mid-window while channel 3 carries no frame, so two bits exceed the
+                         threshold by exactly one and are flagged hot only if the swap takes effect at
+                         its crossing
+``irq``                  every request's pending bit and both luminosity tables, then one case per fault
+                         kind, 18 in all, covering every sticky bit but hot and stuck. Each case must
+                         step its counter and set its own sticky bit and no other, ``irq_o`` must follow
+                         ``IRQ_ENABLE``, and only W1C of its own bit may clear it
+``busy``                 pulses with gaps around the hold on 24 partitions, demand triggers and minimum
+                         bias, ``BUSY_HOLD`` swapped through eight values from 0 to 64, ``GLITCHES``
+                         read after each
+``minbias``              the minimum-bias entry alone with factors from 0 to 200 and minimum gaps 0 to
+                         3, every slot and ``MB_RAW`` and ``MB_ACCEPTED`` predicted from the testbench's
+                         own counter
+``shadow``               every shadow register other than the three of ``rates`` swapped ten crossings
+                         ahead under traffic, and ``AGE_LIMIT`` swapped so that a scan falls in ``s+2``
+                         (old limit) and ``s+3`` (new)
+``swaps``                five pairs of swaps as close as software can request them, with tables that
+                         differ per bank, a snapshot and a swap on one trigger crossing, and ``RAW[k]``
+                         and ``ACCEPTED[k]`` read from ``s+4``, ``ACCEPTED`` also counted from the
+                         records
+``meet``                 every row of "Requests that meet" up to the APB access during a background
+                         copy, returns at issue from each port, each race in both orders, swaps,
+                         snapshots and luminosity swaps on a trigger crossing alone and together, and
+                         table accesses over every phase around a swap
+``limits``               the stale FIFO filled, found again and drained, the free list emptied, and the
+                         token, history, bucket and gap rules blocking one Initiate together.
+                         ``STALE_FOUND`` must read 16, 16 and 20, and each veto counter must step by the
+                         crossings between two snapshots
+``nofire_readback``      every ``NOFIRE``, page-0 shadow and request-free read-write register,
+                         ``SW_MASK``, ``FACTOR`` and action entry written with distinct values and bits
+                         beyond each field, read back before and after a swap
+``age_wrap``             ``AGE_LIMIT`` above, equal to and below ``q >> 8`` early in a run, tokens
+                         issued in the crossing that scans them, limits 0xFFFF, 0x8000 plus the coarse
+                         number and 1. Every ``STALE`` entry must be outstanding
+``busy_reset``           busy lines high from reset until shortly before crossing 0, a ``BUSY_HOLD`` of
+                         several thousand cycles, and triggers on classes that need those partitions
+                         idle
+``live_reads``           random traffic with reads of every live register at random cycles, random
+                         ``IRQ_STATUS`` clears and ``IRQ_ENABLE`` values
+``align_window``         ``ALIGN_LATENCY`` equal to ``ALIGN_DEPTH`` with channels arriving up to three
+                         crossings late, single frames at distances ``ALIGN_DEPTH + 1``, ``ALIGN_DEPTH``
+                         and 0, and a latency above the depth, every slot predicted by the testbench
+                         (only the frame at ``ALIGN_DEPTH`` may fire)
+``class_priority``       every class alone, every neighbouring pair (so every lane-group boundary),
+                         every class against the last, disabled classes, factor 0 and the whole aligned
+                         word. The trigger word must be the lowest class that can fire, and Ignore where
+                         none may
+``prescale_limits``      factor 2 with ``MIN_GAP`` 2, so that every second pass is vetoed and still
+                         clears the counter, factors 0x800002 and 0x1000002 (taken as 2),
+                         ``MINBIAS_FACTOR`` 0x800003, every slot predicted by the testbench
+``lumi_scrub_read``      three luminosity swaps under triggers, ``LUMI_BIN`` read from ``s+4`` while
+                         ``STATUS`` shows the scrub, then a ``LUMI_SWAP_AT`` write during a scrub. It
+                         fails when no read meets a running scrub or the scrub still shows 1,100
+                         crossings after the swap
+``lumi_swap_scrub``      luminosity swap writes in the first and last cycle of the scrub and an access
+                         right after it, checked against the model
+``startup_access``       accesses to the token and luminosity pages before and at crossing 1024, which
+                         must be refused before it
+``regmap``               reads of every word of pages 0 to 7 and every 16th of pages 8 to 15,
+                         misaligned, read-only, read-pop, unmapped and partial-strobe accesses under
+                         triggers, ``pslverr_o`` against the testbench's own decode, then the
+                         action-mask staging, staging bits beyond the build's word and a class row
+                         beyond the build's classes
+``return_arbiter``       saturating triggers, unknown returns waiting on all three ports and ``RECLAIM``
+                         written back to back for 600 crossings. No waiting source may be passed by more
+                         than three grants of the others
+``realign``              links numbering frames from their own count through three block resets, each
+                         followed by a crossing-ID load, and in the last two rounds a one-crossing move
+                         of every link. ``SLIPS`` and ``MISSING`` must step as the numbering gives, no
+                         slot may Initiate early, sticky bits must stay clear once settled, and classes
+                         must fire again
+``xnum_start``           resets of 2 to 12 cycles, each followed by reads of ``XNUM``, ``XID`` and
+                         ``STATUS`` until each has been read in every cycle from before the locking
+                         strobe to crossing 0, with requests written before crossing 0 in every fourth
+                         round. ``XNUM`` and ``XID`` must read zero before crossing 0, and the locked
+                         and pending bits must be set from the cycle after the strobe or the write
+``status_edges``         ``STATUS`` read back to back across phase 0 of crossing 1024, across the raise
+                         of five requests and behind each request write, compared with no margin. A read
+                         is needed in phase 8 before and phase 2 after both edges
+``lumi_wide``            luminosity of about 0xFFFF in two bins for the 70,000 crossings between two
+                         swaps, compared with the model and the testbench's own sums. Bin 5 must pass
+                         2^32, and the high word of bin 6 read after bin 5 must return the high word
+                         latched from bin 5
+``far_request``          every request register written 2^31 - 1 crossings ahead (pending, not late),
+                         then five crossings ahead, then 2^31 and more ahead, raised in the next
+                         crossing as late with ``IRQ_STATUS`` bit 1 and ``LATE_REQUESTS`` stepping
+``staging_latch``        ``ACTION_MASK`` written for one entry and committed by the command write of
+                         another, a command read and a second mask write between the mask and command
+                         writes, a refused command write in between, read-backs and Initiates after a
+                         swap. Then bin 5 driven past 2^32 and bin 6 below it, and high words read after the
+                         low word of another bin, of another page and of ``INPUT_COUNT``, each compared
+                         with the model and with the testbench's own value
+``xnum_wrap``            the crossing number moved forward by 0xFFFF0000 in a running crossing, with no
+                         class enabled, so that it wraps to zero 65,536 crossings after reset.
+                         ``cmd_valid_o`` must stay high through the wrap, and the marker must show the
+                         moved numbers
+``rule_edges``           ``EVT_RESET_VALUE`` and ``XID_LOAD_VALUE`` written in the last phase in which a
+                         page-0 write completes before the raise and in the raise crossing, a
+                         crossing-ID load to the value the counter would have had and one with a jump,
+                         a late request replaced before its raise, ``IRQ_ENABLE`` bits 31:15, frames
+                         before crossing 0, and ``STALE`` reads completing in phase 7 of crossings whose
+                         age scan finds a due token with the stale FIFO full. Each access must complete
+                         in the crossing and phase that the case needs
+``wait_worst``           luminosity swaps that freeze tables with no bin or one bin hit, ``LUMI_BIN``
+                         reads back to back through each scrub, ``STATUS`` read between them in one,
+                         and ``RECLAIM`` written with the response FIFO nearly full under saturating
+                         triggers. Every wait against its bound, the scrub over before ``r+1024``, and
+                         every bin read against the model and the testbench's own sums
+``rate_windows``         two rate window ends, the first with ``HOT_THRESHOLD`` at its reset value and
+                         ``LINK_CTRL`` 3, the second with a swap raised in the window's last crossing to
+                         a threshold of 65,534 and ``LINK_CTRL`` 2 (``STUCK0_MASK_EN`` alone).
+                         ``AUTO_MASK`` clears completing in the window-end crossing, in the one before
+                         and in the one after, each in a fixed crossing and phase
+``interaction_classes``  (narrow and wide) ``INTERACTION_MASK`` bits beyond the build's classes, then
+                         the last class with them. The past and future flags of every record are
+                         checked by the testbench as well as by the model
+``blank_rows``           class rows read after power-up, after swaps and writes in several orders, and
+                         after a block reset, after which every row must read as zero and no slot may
+                         Initiate. ``INPUT_COUNT`` of a class never active with a written row must count
+                         every running crossing
+=======================  ===============================================================================
 
 The unit testbenches (``dv/unit``) drive ``tt_token`` and ``tt_link_rx`` alone against reference
 classes (``tt_token_ref.svh``, ``tt_link_ref.svh``), in the default and a small configuration. The
@@ -304,9 +345,9 @@ Assertions and formal proofs
 ----------------------------
 
 Every unit carries concurrent assertions (``TT_ASSERT``), compiled in simulation only, and any
-failure ends the test with ``FAIL``. Among them, ``copies_agree`` of ``tt_phase_copy`` checks the
-one-hot phase copies, and ``fault_in_known_phase`` in the ``tt_regs`` unit fails on a fault outside
-the phase tables of "Unit boundaries", section "Fault events".
+failure ends the test with ``FAIL``. Among them, ``copies_agree`` of ``tt_phase_copy`` checks that
+the phase copies agree and hold at most one set bit, and ``fault_in_known_phase`` in the ``tt_regs``
+unit fails on a fault outside the phase tables of "Unit boundaries", section "Fault events".
 
 ``make formal`` runs two SymbiYosys harnesses through ``formal/run.py``. A task passes only when
 sby reports ``PASS``, and a failure, an undecided result, an error or the limit of 600 s per task
@@ -339,11 +380,12 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 30 one-line RTL mutants, drawn by ``scripts/mutants.py draw`` with
 ``shuf`` across the eight units, half of them on control lines, each with the first operator of a
 fixed list that fits its line. A row gives the old and new text and the tests that must catch it.
-Rows are only appended. ``make mutants`` (one make per mutant in ``make ci``) applies each mutant
-to a copy of the repository and runs its tests there. A mutant is killed when a test fails other
-than by its wall-clock limit. A mutant that survives without a resolution, does not build, has lost
-its line, is decided by no test or only times out fails the target, and so do more than two
-waivers. ``dv/mutants/resolutions.tsv`` holds the resolutions:
+New rows are appended, and a row whose line has left the units is removed with a resolution. ``make
+mutants`` (one make per mutant in ``make ci``) applies each mutant to a copy of the repository and
+runs its tests there. A mutant is killed when a test fails other than by its wall-clock limit. A
+mutant that survives without a resolution, does not build, has lost its line, is decided by no test
+or only times out fails the target, and so do more than two waivers. ``dv/mutants/resolutions.tsv``
+holds the resolutions:
 
 * M04 and M23 were removed because their lines left the units (the phase decode of
   ``tt_prescale`` moved into ``tt_phase_copy``, and the glitch counters of ``tt_class_busy`` into a
@@ -351,8 +393,9 @@ waivers. ``dv/mutants/resolutions.tsv`` holds the resolutions:
 * M19 is equivalent, because both casts zero-extend the one-bit operand to the same sum. It is
   proved with eqy by ``scripts/mutants.py prove M19``, which ``make mutants`` does not rerun.
 * M22 (reverse rotation of the return arbiter) is waived. The interface specification, section
-  "Returns", asks only for round robin among the requesting sources, and the limit that
-  ``return_arbiter`` checks holds for either rotation.
+  "Returns", leaves the order free as long as a requesting source is passed by at most three
+  acceptances of the others, and that bound, which ``return_arbiter`` checks, holds for either
+  rotation.
 
 Results
 -------
@@ -390,8 +433,8 @@ Make target         Target                        Result
                                                   cycles, 283,629 of them high
 ``make test``       every register read           177,797 of 193,777 reads compared with the model,
                     predicted                     101,486 of them live. The others are error reads,
-                                                  latched high words checked by ``lumi_wide`` and
-                                                  the reads of ``regmap``, checked for
+                                                  latched high words that ``lumi_wide`` checks
+                                                  itself, and the reads of ``regmap``, checked for
                                                   ``pslverr_o``
 ``make test``       no access waits past its      250,771 accesses checked against the bound of
                     bound (at most 64 crossings)  their kind, the longest 226 cycles (``ROW_WRITE``
@@ -517,11 +560,12 @@ Known weaknesses
 ----------------
 
 * The access-wait bounds of ``RECLAIM`` (room in the response FIFO) and of the luminosity scrub
-  (8,739 cycles with reads spaced 16 cycles apart) rest on an analysis of the RTL, a probe
-  testbench and the assertions ``scrub_within_cycles`` and ``read_issued_in_time``, not on a proof.
-  The longest ``RECLAIM`` wait seen in ``make test-long`` is 17 cycles, and the longest scrub in
-  ``lumi_swap_scrub`` 8,131 cycles, against a worst case that no test drives (every bin stale with
-  back-to-back ``LUMI_BIN`` reads).
+  rest on an analysis of the RTL, on the assertions ``scrub_within_cycles`` and
+  ``read_issued_in_time`` and on ``wait_worst``, not on a proof. ``wait_worst`` drives 4,095 stale
+  bins with reads back to back, the most that a swap after the first can freeze, and its scrub
+  ends 466 cycles before ``r+1024``. Its ``RECLAIM`` writes wait at most 206 cycles against the
+  bound of 576, but the response FIFO reached 252 of its 256 entries, so the worst case of the
+  bound is not shown to be reached.
 
 * The testbench checks the issued mask against the filtered busy lines but does not derive it.
   That the mask equals the entry mask less the busy partitions comes from the model.
@@ -541,11 +585,8 @@ Known weaknesses
   ``IRQ_STATUS`` and random ``IRQ_ENABLE`` values. The other tests read them at points of their own
   sequences.
 * ``NOFIRE`` and ``HOT_THRESHOLD`` only show at a rate window end, so they are taken through a swap
-  in ``rates`` only, on the default and small builds.
-* ``HOT_THRESHOLD`` at its reset value 0x10000, which no count can exceed, and ``LINK_CTRL`` with
-  ``STUCK0_MASK_EN`` alone never meet a window end. ``rates`` uses the thresholds 40,000 and 32,767
-  with ``LINK_CTRL`` 3 and then 1, and ``veto`` uses 16,384 with 3. Each further case needs another
-  window of 65,536 crossings.
+  in ``rates`` and ``rate_windows`` only, on the default and small builds. Each further case needs
+  another window of 65,536 crossings.
 * The hot and stuck sticky bits are checked at two window ends of one test. Every other fault is
   injected once per build in ``irq``.
 * ``ACCEPTED[k]`` is counted from the records independently, ``RAW[k]`` only from the model (the
@@ -558,22 +599,14 @@ Known weaknesses
   test mode for one.
 * The 24-bit prescale counter of a class with factor 0 wraps only after 2^24 wins, at least 17
   times the crossings of ``long``, so the wrap is not simulated.
-* ``narrow`` and ``wide`` run ``smoke`` and ``random`` only, so the mixed ends of the parameter
-  ranges (4 channels with 64 classes, 16 channels with 16 classes and 256 tokens) meet no directed
-  test.
+* ``narrow`` and ``wide`` leave out ``rates``, ``lumi_wide`` and the tests added with the
+  release (``staging_latch``, ``xnum_wrap``, ``rule_edges``, ``wait_worst``, ``rate_windows``), whose
+  rules do not depend on the build parameters, and ``mid`` runs ``smoke`` and ``random`` only.
 * The model is told which returns the block accepted and does not predict the arbitration order,
   which the interface specification leaves free within its bound (a requesting source passed by at
   most three acceptances of the others). ``return_arbiter`` checks that bound.
-* Two cases of the interface specification are not driven or not compared:
-
-  * a mask write of one entry followed by a command write of another, or a command read between a
-    mask write and its command write. The section "Page 5, command" makes ``ACTION_MASK`` one
-    staging register, and the model follows it, but no test drives these sequences;
-  * a read of the high word of a 48-bit counter after the low word of another counter of the same
-    page, which the section "Snapshots and counters" answers with the latched high word of the
-    other counter. The model does not compare such a read. ``lumi_wide`` checks one itself (bin 6
-    after bin 5), and elsewhere every high word is zero, so the case cannot show.
-
+* ``staging_latch`` leaves out the action-mask staging register across a configuration swap and
+  after a block reset, and high-word reads on the prescale page, where every high word is zero.
 * ``lumi_scrub_read`` fails when no bin read meets a running scrub. A scrub that ends by crossing
   ``s+3`` is allowed by the interface specification, so the test would fail on such a design and
   must then be changed.
@@ -589,22 +622,14 @@ Known weaknesses
   edges in phase 8 before and phase 2 after them, and a pending bit is first read four cycles after
   the write that sets it. Before crossing 0 reads complete in every cycle, and ``xnum_start`` reads
   ``XNUM``, ``XID`` and ``STATUS`` in each of them.
-* The interface specification states these rules and the model implements them, but no test
-  reaches the cycle or case that would tell a different design apart:
-
-  * a write of ``EVT_RESET_VALUE`` or ``XID_LOAD_VALUE`` completing in phase 8 of the crossing
-    before the raise that uses it;
-  * a ``STALE`` read completing in phase 7 or 8 of a crossing whose age scan finds a due token
-    with the stale FIFO full;
-  * a clear of an ``AUTO_MASK`` bit completing inside the crossing of a rate window end;
-  * the wrap of the 32-bit crossing number. The run bit of the crossing marker in
-    ``tt_regs_timebase`` is set at crossing 1024 and held until reset, which we read in the RTL
-    but did not simulate;
-  * a crossing-ID load to the value the counter would have had anyway;
-  * a frame presented before crossing 0;
-  * a read of ``IRQ_ENABLE`` bits 31:15;
-  * a late request write replaced by a second write before its raise;
-  * a configuration swap at the last crossing of a rate window.
+* Page-0 writes complete in phases 0 to 4 only, so ``rule_edges`` places the value writes before a
+  raise in phase 4, not phase 8, of the crossing before it. A frame presented before crossing 0
+  could only show as a tracked offset kept into the running crossings, which is what the test
+  checks. ``AUTO_MASK`` clears complete in phases 1 to 4 only, so ``rate_windows`` tries phase 4 at
+  one window end and phase 1 at the other.
+* The wrap of the 32-bit crossing number is reached in ``xnum_wrap`` by moving the counter of
+  ``tt_regs_timebase`` forward with no class enabled, so no Initiate, record or token meets the
+  wrap, and ``XNUM`` is not read after the move.
 
 * The fakeram models in ``dv/macros`` and the unreset payload and crossing-ID slots of
   ``tt_link_channel`` start with one random value per array in Verilator, so a single word left out
