@@ -20,7 +20,7 @@ CI_JOBS ?=
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test coverage formal mutants model-selftest ci | test-long model model-faults synth pnr gate (outside CI)"
+	@echo "targets: lint elab test coverage formal mutants model-selftest ci | test-long model model-faults formal-faults synth pnr gate (outside CI)"
 
 ci:
 	$(PYTHON) $(TT_ROOT)/scripts/ci.py $(if $(CI_JOBS),--jobs $(CI_JOBS))
@@ -62,6 +62,11 @@ coverage:
 
 formal:
 	$(PYTHON) $(TT_ROOT)/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
+
+# Outside CI. A prove task runs two solvers, so the deliberate test bugs run one at a time.
+.PHONY: formal-faults
+formal-faults:
+	$(PYTHON) $(TT_ROOT)/formal/run.py --build $(BUILD)/formal --faults --jobs 1
 
 model-selftest:
 	mkdir -p $(BUILD)/model

@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -21,8 +22,9 @@ PROOFS = [
 
 # DELIBERATE TEST BUGS
 # These are deliberate test bugs. Each entry plants one in a copy of the RTL under the build
-# folder, never in rtl/, and the proof must not pass on that copy. The bmc task then looks for
-# a trace from reset as well.
+# folder, never in rtl/. Its tasks run in order until one fails with a trace from reset, which
+# is the only result that counts as caught. A task that passes, errors, runs out of time or
+# stays undecided (an induction step that fails without a trace) catches nothing.
 #
 # | name                 | file             | bug                                              |
 # |----------------------|------------------|--------------------------------------------------|
@@ -33,29 +35,35 @@ PROOFS = [
 # | head_bypass_late     | tt_cmd_resp.sv   | a write into a one-entry FIFO replaces the head  |
 # | issue_in_initiate    | tt_cmd_resp.sv   | a response is popped in an Initiate slot         |
 # | room_margin_short    | tt_cmd_resp.sv   | room margin of 2 entries instead of 6            |
+#
+# The room margin matters only when the FIFO is nearly full, about 86 crossings from reset,
+# which is beyond the bmc task, so that bug also runs the deep task.
 FAULTS = [
     ("release_not_pushed", "tt_token_formal.sby", "tt_token.sv",
      "assign free_push = return_free || release_write;",
-     "assign free_push = return_free;"),
+     "assign free_push = return_free;", ["prove", "bmc"]),
     ("marked_row_freed", "tt_token_formal.sby", "tt_token.sv",
      "      return_row          = row;\n",
-     ""),
+     "", ["prove", "bmc"]),
     ("null_token_forgotten", "tt_token_formal.sby", "tt_token.sv",
      "allocated_q <= COUNT_BITS'(1);",
-     "allocated_q <= COUNT_BITS'(0);"),
+     "allocated_q <= COUNT_BITS'(0);", ["prove", "bmc"]),
     ("refill_keeps_pointer", "tt_token_formal.sby", "tt_token_free.sv",
      "      end else if (refill) begin\n        read_ptr_q <= read_ptr_q + 1'b1;",
-     "      end else if (refill) begin\n        read_ptr_q <= read_ptr_q;"),
+     "      end else if (refill) begin\n        read_ptr_q <= read_ptr_q;", ["prove", "bmc"]),
     ("head_bypass_late", "tt_cmd_resp_formal.sby", "tt_cmd_resp.sv",
      "if (fifo_write && (count_q == '0)) begin",
-     "if (fifo_write && (count_q <= COUNT_BITS'(1))) begin"),
+     "if (fifo_write && (count_q <= COUNT_BITS'(1))) begin", ["prove", "bmc"]),
     ("issue_in_initiate", "tt_cmd_resp_formal.sby", "tt_cmd_resp.sv",
      "head_valid_q && !head_is_marker && !slot_initiate_i;",
-     "head_valid_q && !head_is_marker;"),
+     "head_valid_q && !head_is_marker;", ["prove", "bmc"]),
     ("room_margin_short", "tt_cmd_resp_formal.sby", "tt_cmd_resp.sv",
      "localparam int unsigned ROOM_MARGIN = 6;",
-     "localparam int unsigned ROOM_MARGIN = 2;"),
+     "localparam int unsigned ROOM_MARGIN = 2;", ["prove", "bmc", "deep"]),
 ]
+
+# wall-clock limit in seconds per task of a fault run
+FAULT_LIMITS = {"prove": 900, "bmc": 900, "deep": 1800}
 
 
 def parse_args():
@@ -66,7 +74,8 @@ def parse_args():
     parser.add_argument("--only", action="append", default=[], help="run only these names")
     parser.add_argument("--tasks", nargs="+", help="sby tasks to run instead of the defaults")
     parser.add_argument("--limit", type=int, help="wall-clock limit in seconds per task")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2,
+                        help="tasks run at once, a prove task runs two solver processes")
     return parser.parse_args()
 
 
@@ -142,27 +151,50 @@ def plant(build, name, file_name, original, faulty):
 
 
 def check_fault(build, fault):
-    name, sby_file, file_name, original, faulty = fault
+    name, sby_file, file_name, original, faulty, tasks = fault
     copy = plant(build, name, file_name, original, faulty)
     if copy is None:
         return name, False, "bug text not found once in the RTL"
     work = copy / "work"
     work.mkdir()
-    prove, prove_log = run_sby(copy / "formal", sby_file, "prove", work / "prove", 900)
-    bmc, bmc_log = run_sby(copy / "formal", sby_file, "bmc", work / "bmc", 900)
-    detail = f"prove {prove} {failed_names(prove_log)}, bmc {bmc} {failed_names(bmc_log)}"
-    if prove == "ERROR" or bmc == "ERROR":
-        return name, False, f"{detail}, see {prove_log} and {bmc_log}"
-    return name, prove in ("FAIL", "UNKNOWN"), detail
+    results = []
+    for task in tasks:
+        status, log = run_sby(copy / "formal", sby_file, task, work / task, FAULT_LIMITS[task])
+        failures = failed_assertions(log)
+        results.append(f"{task} {status}" + (f" ({', '.join(failures)})" if failures else ""))
+        if status == "ERROR":
+            return name, False, f"{'; '.join(results)}, see {log}"
+        # A trace from reset names its step. An induction failure has none and proves nothing.
+        if status == "FAIL" and any(" at step " in failure for failure in failures):
+            return name, True, "; ".join(results)
+    return name, False, "; ".join(results) + ", no trace from reset"
 
 
-def failed_names(log):
-    names = set()
-    if log.exists():
-        for line in log.read_text(errors="replace").splitlines():
-            if "failed assertion" in line:
-                names.add(line.split("failed assertion", 1)[1].split()[0].split(".")[-1])
-    return "(" + ", ".join(sorted(names)) + ")" if names else ""
+def failed_assertions(log):
+    """Return the failed assertions of an sby log as 'name at step N', or 'name' without one."""
+    failures = []
+    if not log.exists():
+        return failures
+    text = log.read_text(errors="replace")
+    for line in text.splitlines():
+        if "summary:" in line and "failed assertion" in line:
+            words = line.split("failed assertion", 1)[1].split()
+            failure = words[0].split(".", 1)[-1].lstrip("\\")
+            if len(words) >= 4 and words[1:3] == ["at", "step"]:
+                failure += f" at step {words[3]}"
+            if failure not in failures:
+                failures.append(failure)
+
+    # btormc numbers the bad states in the order of the model file and prints no names.
+    model = log.parent / log.stem / "model" / "design_btor.btor"
+    reached = re.findall(r"bad state property (\d+) reachable at bound k = (\d+)", text)
+    if reached and model.exists():
+        names = [line.split()[3] for line in model.read_text().splitlines()
+                 if len(line.split()) >= 4 and line.split()[1] == "bad"]
+        for index, step in reached:
+            name = names[int(index)] if int(index) < len(names) else f"bad state {index}"
+            failures.append(f"{name} at step {step}")
+    return failures
 
 
 def run_faults(args, build):

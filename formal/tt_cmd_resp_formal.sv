@@ -51,6 +51,24 @@ module tt_cmd_resp_formal
     end
   end
 
+  // FILL
+  // The deep task fixes every control choice so that the FIFO gains a response and two markers
+  // each crossing and never issues. A trace found this way is also a trace of the free
+  // environment, but a pass says nothing beyond this one schedule.
+`ifdef TT_FORMAL_FILL
+  tt_resp_t offered;
+
+  assign offered = tt_resp_t'(resp_tdata_i);
+
+  always_comb begin
+    if (!first_q) begin
+      assume (rst_ni && strobe_i && marker_valid_i && marker_run_i && slot_initiate_i);
+      assume (resp_tvalid_i && legal_response(offered.cmd) && check_ok_pick_i);
+      assume (return_accept_i && marker_pick_i);
+    end
+  end
+`endif
+
   // TIMEBASE
   // Same lock rule as the timebase. at_phase_q is the registered phase decode of tt_cmd.
   logic                  locked_q;
@@ -290,8 +308,8 @@ module tt_cmd_resp_formal
 
   `TT_PROVE(response_one_per_crossing, !transfer || (!accepted_q && marker_run_q))
 
-  `TT_PROVE(check_is_accepted,
-            (resp_check.valid == checked_legal) && (!checked_legal || check_matches))
+  `TT_PROVE_CONTENT(check_is_accepted,
+                    (resp_check.valid == checked_legal) && (!checked_legal || check_matches))
 
   `TT_PROVE(empty_after_step2,
             !(at[3] || at[4] || at[5] || at[6]) || (fifo_empty == (step2_count == '0)))
@@ -306,10 +324,11 @@ module tt_cmd_resp_formal
   `TT_PROVE(head_taken_by_rule,
             !(at[7] && tracked_at_head) || (removal == (tracked_marker_q || !slot_initiate_q)))
 
-  `TT_PROVE(head_marker_retired, !(at[7] && tracked_at_head && tracked_marker_q) || marker_matches)
+  `TT_PROVE_CONTENT(head_marker_retired,
+                    !(at[7] && tracked_at_head && tracked_marker_q) || marker_matches)
 
-  `TT_PROVE(head_response_issued,
-            !(at[7] && tracked_at_head && !tracked_marker_q && removal) || response_matches)
+  `TT_PROVE_CONTENT(head_response_issued,
+                    !(at[7] && tracked_at_head && !tracked_marker_q && removal) || response_matches)
 
   `TT_PROVE(nothing_lost, !settled || (REF_BITS'(occupancy) == ref_count_q))
 
@@ -399,11 +418,11 @@ module tt_cmd_resp_formal
   `TT_PROVE(acceptance_mirrored,
             (u_dut.accept_valid_q == accepted_q) && (u_dut.taken_q == accepted_q))
 
-  `TT_PROVE(accepted_data_mirrored, !accepted_q || (u_dut.accept_q == accepted_data_q))
+  `TT_PROVE_CONTENT(accepted_data_mirrored, !accepted_q || (u_dut.accept_q == accepted_data_q))
 
   `TT_PROVE(check_mirrored, u_dut.check_valid_q == checked_q)
 
-  `TT_PROVE(checked_data_mirrored, !checked_q || (u_dut.check_q == checked_data_q))
+  `TT_PROVE_CONTENT(checked_data_mirrored, !checked_q || (u_dut.check_q == checked_data_q))
 
   `TT_PROVE(count_in_range, design_count <= COUNT_BITS'(RESP_DEPTH))
 
@@ -416,13 +435,13 @@ module tt_cmd_resp_formal
 
   `TT_PROVE(tracked_inside, !tracked_q || (ahead_q < ref_count_q))
 
-  `TT_PROVE(tracked_kind, !tracked_q || tracked_shape)
+  `TT_PROVE_CONTENT(tracked_kind, !tracked_q || tracked_shape)
 
-  `TT_PROVE(tracked_in_place,
-            !tracked_q || (removal && (ahead_q == '0)) || (design_entry == tracked_entry_q))
+  `TT_PROVE_CONTENT(tracked_in_place,
+                    !tracked_q || (removal && (ahead_q == '0)) || (design_entry == tracked_entry_q))
 
-  `TT_PROVE(head_mirrors_ram,
-            !u_dut.head_valid_q || ((design_count != '0) && (u_dut.head_q == oldest_entry)))
+  `TT_PROVE_CONTENT(head_mirrors_ram,
+                    !u_dut.head_valid_q || ((design_count != '0) && (u_dut.head_q == oldest_entry)))
 
   `TT_PROVE(head_loaded, (design_count == '0) || u_dut.head_valid_q || at[7] || at[8])
 
