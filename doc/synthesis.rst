@@ -67,7 +67,7 @@ at WC beside them. It fails when:
 * a net is unrouted or the detailed router left a DRC violation
 * the setup slack at WC or the hold slack at BC is negative
 * the worst slack of a check over both corners differs by more than 0.5 ps from the flow's final
-  metrics, which would mean that the two sessions did not time the same layout
+  metrics, which would mean that the two timing runs did not time the same layout
 * the unit has more than 40,000 standard cells, the layout size that the requirements allow.
 
 It also prints the worst hold slack after global route and its drop to the final hold slack at BC,
@@ -178,7 +178,9 @@ Cells and timing at the default size
 Cells and worst slacks of each unit in the block at the default size, from ``make synth`` on
 commit eee0efd, before placement and with an ideal clock. Setup is the worst path into the unit at
 WC, ports included, register to register the worst path between registers and macros, and hold at
-BC.
+BC. Two RTL changes came after that run and are not in these figures: the command slot of
+``tt_cmd`` follows the run bit (one term of one signal), and ``tt_link_rx`` keeps the
+``AUTO_MASK`` clears of a crossing in a register of one bit per word bit (256 flops at this size).
 
 ===============  ==============  ==========  =============  ====================  ============
 Unit             Standard cells  RAM macros  Setup WC (ps)  Register to register  Hold BC (ps)
@@ -204,27 +206,27 @@ the record counter of ``tt_history``. Before any hold repair, hold fails at 318 
 Unit runs at reduced size
 -------------------------
 
-The same figures at the reduced size, from ``make synth TT_SIZE=reduced`` on commit eee0efd.
+The same figures at the reduced size, from ``make synth TT_SIZE=reduced`` on commit 9bda43b.
 
 ===============  ==============  ==========  =============  ====================  ============
 Unit             Standard cells  RAM macros  Setup WC (ps)  Register to register  Hold BC (ps)
                                                             WC (ps)
 ===============  ==============  ==========  =============  ====================  ============
 ``tt_class``     13,355          3           1,542.9        1,868.5               -6.6
-``tt_cmd``       9,190           2           1,650.7        1,767.7               -9.7
-``tt_history``   11,461          1           1,266.6        1,715.4               -18.0
-``tt_link_rx``   23,276          0           1,700.0        1,700.0               10.8
+``tt_cmd``       9,184           2           1,638.6        1,738.2               -9.7
+``tt_history``   11,461          1           1,266.6        1,708.1               -18.0
+``tt_link_rx``   23,644          0           1,706.6        1,706.6               10.8
 ``tt_lumi``      13,128          8           1,866.6        1,911.0               1.1
-``tt_prescale``  26,205          0           1,722.7        1,722.7               13.0
-``tt_regs``      9,251           0           1,638.6        1,769.1               13.9
+``tt_prescale``  25,966          0           1,621.6        1,621.6               13.0
+``tt_regs``      9,165           0           1,667.8        1,769.4               13.9
 ``tt_token``     23,996          1           1,438.4        1,760.8               4.3
 top level        19              0
-total            129,881         15
+total            129,918         15
 ===============  ==============  ==========  =============  ====================  ============
 
 The 15 macros are 8 ``fakeram7_2048x39``, 4 ``fakeram7_64x256`` and 3 ``fakeram_256x64``. The
-worst setup slack of the design is 1,026.9 ps at WC, and hold fails at 180 endpoints (worst
--18.0 ps, total -1,772.9 ps).
+worst setup slack of the design is 1,030.4 ps at WC, and hold fails at 182 endpoints (worst
+-18.0 ps, total -2,006.4 ps) before any hold repair.
 
 A unit synthesized as its own top (``make synth SYNTH_TOP=<unit> TT_SIZE=reduced``), as in its
 layout, gives its ports the block's port budgets. This is a convention for the layout and not a

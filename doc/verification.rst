@@ -366,13 +366,33 @@ fails the target.
 
 The token pool is set through ``TT_N_TOKENS`` below the build range, because the ownership
 invariant compares every free-list row with every token and grows with the square of the pool.
-The task ``prove32`` (32 tokens, about 12 minutes) runs on request only. The concurrent SVA
+The task ``prove32`` (32 tokens) runs on request only, and no run of it is recorded. The concurrent SVA
 versions (``formal/tt_token_sva.sv``, ``formal/tt_cmd_resp_sva.sv``) are bound into ``tt_token``
 and ``tt_cmd_resp`` in every top-level test at the build sizes, and into ``tt_token`` in every
-``tt_token`` unit test. ``formal/run.py --faults`` plants the seven deliberate test bugs listed in
-that script, each in its own copy of the RTL, and requires the proof to fail on each copy. The
-Murphi model of the token and response ordering (``make model``, ``make model-faults``) is
-described in "Protocol model".
+``tt_token`` unit test. The Murphi model of the token and response ordering (``make model``,
+``make model-faults``) is described in "Protocol model".
+
+``make formal-faults`` (outside CI) plants the seven deliberate test bugs listed in
+``formal/run.py``, each in its own copy of the RTL. A bug counts as caught only when a task fails
+with a trace from reset. A failed induction step without a trace, a pass, an error or the time
+limit counts as not caught. The tasks ``prove`` and ``bmc`` run first. The short room margin
+shows only in a nearly full FIFO, about 86 crossings from reset, so it also runs the ``deep`` task
+of ``tt_cmd_resp_formal``. That task fixes every control input to a schedule that adds a response
+and two markers each crossing and never issues, leaves out the eight properties on entry contents,
+and checks the others with btormc from cycle 738 to 900. The table gives the run of
+``make formal-faults`` on commit 18a89df, which caught all seven.
+
+========================  ===================================  ========================================  =====
+Deliberate test bug       Change on a copy of the RTL          Caught by                                 Time
+========================  ===================================  ========================================  =====
+``release_not_pushed``    a retired marker pushes no token     ``bmc``, ownership, step 36               82 s
+``marked_row_freed``      the marker row is not returned       ``bmc``, ownership, step 24               43 s
+``null_token_forgotten``  allocated count starts at 0          ``prove``, conservation, step 10          9 s
+``refill_keeps_pointer``  head refill keeps the read pointer   ``prove``, ownership, step 11             14 s
+``head_bypass_late``      head bypass at a count of 1 or less  ``bmc``, ``head_mirrors_ram``, step 26    43 s
+``issue_in_initiate``     issue ignores the slot's Initiate    ``bmc``, ``head_taken_by_rule``, step 27  42 s
+``room_margin_short``     ``ROOM_MARGIN`` 2 instead of 6       ``deep``, ``room_promised``, step 777     855 s
+========================  ===================================  ========================================  =====
 
 Mutants
 -------
@@ -641,5 +661,6 @@ Known weaknesses
   ``IRQ_STATUS`` are checked only while clear, because only ``rates`` raises them and ``make gate``
   does not run it. Its Verilator runs use behavioural models of the two flop cells in place of the
   flow's, which ``gate-cells`` checks against the flow's models in Icarus.
-* No run of ``formal/run.py --faults`` is recorded, so it has not been shown that the proofs fail
-  on its seven deliberate test bugs.
+* The ``deep`` task of ``make formal-faults`` covers one fixed schedule that fills the response
+  FIFO, and it is not run on the unchanged design, where it would take about 50 minutes. The
+  ``prove`` task proves the same properties on every reachable state.
