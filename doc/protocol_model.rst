@@ -38,8 +38,7 @@ three tokens, two returns    2                 2        2             24,328   n
 four tokens, one return      3                 1        1             58,244   no error
 ===========================  ================  =======  ============  =======  ========
 
-The state counts and results are those printed by ``make model`` on commit eee0efd. The model
-and the configurations that ``make model`` runs have not changed since they were added.
+The state counts and results are those printed by ``make model`` on commit 9bda43b.
 
 The first configuration exercises two returns of one crossing and returns under another crossing
 ID. Two real tokens are too few for three Initiates in a row, so the second configuration, with
@@ -95,9 +94,9 @@ guard of the third copy holds back only a response that reached an empty FIFO in
 The verifier of a copy runs on one thread, which keeps the search order and the trace the same
 from run to run. The trace is written next to the copy in the build folder.
 
-The results below are those printed by ``make model-faults``. Depth is the number of crossings
-from reset in the counterexample, and states are those explored before the failure. The last
-column names the top-level test that places the same case in the design.
+The results below are those printed by ``make model-faults`` on commit 9bda43b. Depth is the number
+of crossings from reset in the counterexample, and states are those explored before the failure. The
+last column names the top-level test that places the same case in the design.
 
 ==============================================  ==============================================  =====  ======  ============================================
 Weakening                                       Failed check                                    Depth  States  Top-level test

@@ -271,7 +271,7 @@ BC. It stays below ``HOLD_SLACK_MARGIN`` in every unit, so the margin covers it.
 Gate-level checks
 -----------------
 
-``make gate`` on the netlist of ``make synth TT_SIZE=reduced`` of commit eee0efd passes every
+``make gate`` on the netlist of ``make synth TT_SIZE=reduced`` of commit 9bda43b passes every
 check. ``gate-cells`` compares the two flop models with the flow's in 100,000 random cycles with no
 mismatch. ``gate-smoke`` compares 2,694 slots and 323 records with the model and predicts 352 of
 354 reads. ``gate-tests`` passes ``irq`` seed 1 and ``live_reads`` seed 127, and ``gate-reset``
