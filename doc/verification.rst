@@ -6,9 +6,11 @@ reference model, which it calls over DPI-C. Every event of a port crossing is re
 in cycle order, the model then runs the crossing, and its results are compared with what the block
 presents. Rules that the model does not predict, or that we want checked by a second implementation,
 are checked by the testbench itself from the interface specification. The testbench reads no value
-from inside the block, with two exceptions that set up a case and never give an expected value:
-``lumi_swap_scrub`` times its accesses by the scrub's busy net, and ``xnum_wrap`` moves the
-crossing-number counter forward and reads the marker to show that the wrap is reached.
+from inside the block, with three exceptions that set up a case and never give an expected
+value. ``lumi_swap_scrub`` times its accesses by the scrub's busy net, ``xnum_wrap`` moves the
+crossing-number counter forward and reads the marker to show that the wrap is reached, and
+``counter_carry`` moves the 48-bit event counters to just below 2^32 and tells the model the same
+move.
 
 ``tt_token`` and ``tt_link_rx`` also have unit testbenches with references of their own. SymbiYosys
 proves token conservation at small pools and response ordering at the full FIFO depth, the same
@@ -325,6 +327,11 @@ Test                     Stimulus and what it checks
 ``interaction_classes``  (narrow and wide) ``INTERACTION_MASK`` bits beyond the build's classes, then
                          the last class with them. The past and future flags of every record are
                          checked by the testbench as well as by the model
+``counter_carry``        every ``RAW``, ``ACCEPTED`` and ``INPUT_COUNT`` counter and ``MB_RAW`` and
+                         ``MB_ACCEPTED`` moved to 0xFFFFFFFC in a quiet running crossing, the model
+                         told the same, then every class and minimum bias firing past 2^32. Both
+                         words of every counter read before and after the carry and compared with
+                         the model, and every high word must step by one
 ``blank_rows``           class rows read after power-up, after swaps and writes in several orders, and
                          after a block reset, after which every row must read as zero and no slot may
                          Initiate. ``INPUT_COUNT`` of a class never active with a written row must count
@@ -611,12 +618,11 @@ Known weaknesses
   injected once per build in ``irq``.
 * ``ACCEPTED[k]`` is counted from the records independently, ``RAW[k]`` only from the model (the
   testbench checks ``RAW[k] >= ACCEPTED[k]``).
-* No 48-bit event counter passes 2^32, so the high words of ``RAW``, ``ACCEPTED``, ``MB_RAW``,
-  ``MB_ACCEPTED`` and ``INPUT_COUNT`` are read as zero only (a luminosity bin does pass, in
-  ``lumi_wide``). Each steps at most once per running crossing and needs 2^32 (about
-  4.3 x 10^9) crossings, over 4,000 times the run of ``make test-long``, which simulated 1,002,383
-  crossings in 169 s on commit eee0efd. The block has no way to preset a counter, and we added no
-  test mode for one.
+* The 48-bit event counters pass 2^32 only in ``counter_carry``, where the testbench moves them
+  there, on the default and small builds. That test covers the carry from bit 31 into bit 32, not
+  the wrap at 2^48, and reaches into the flop array of the prescale counter RAM, so it builds only
+  without ``TT_RAM_MACROS``. The block has no way to preset a counter, and we added no test mode
+  for one.
 * The 24-bit prescale counter of a class with factor 0 wraps only after 2^24 wins, at least 17
   times the crossings of ``long``, so the wrap is not simulated.
 * ``narrow`` and ``wide`` leave out ``rates``, ``lumi_wide`` and the tests added with the

@@ -78,6 +78,7 @@ TESTS = [
     ("wait_worst", ["default", "small"], [1], 400),
     ("rate_windows", ["default", "small"], [1], 300),
     ("interaction_classes", ["narrow", "wide"], [1], 300),
+    ("counter_carry", ["default", "small"], [1], 300),
 ]
 
 LONG_TESTS = [

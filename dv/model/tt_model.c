@@ -1042,6 +1042,22 @@ static void capture_input(void) { m.snap.input = m.live.input; }
 static void capture_decision(void) { m.snap.decision = m.live.decision; }
 static void capture_port(void) { m.snap.port = m.live.port; }
 
+/* COUNTER MOVES */
+void tt_model_counter_move(int kind, int index, long long value) {
+  decision_counters_t *d = &m.live.decision;
+  int in_range = index >= 0 && index < m.n_classes;
+  uint64_t *counter = NULL;
+  switch (kind) {
+    case TT_MODEL_RAW: counter = in_range ? &d->raw[index] : NULL; break;
+    case TT_MODEL_ACCEPTED: counter = in_range ? &d->accepted[index] : NULL; break;
+    case TT_MODEL_MB_RAW: counter = &d->mb_raw; break;
+    case TT_MODEL_MB_ACCEPTED: counter = &d->mb_accepted; break;
+    case TT_MODEL_INPUT_COUNT: counter = in_range ? &m.live.input.input[index] : NULL; break;
+    default: break;
+  }
+  if (counter) *counter = (*counter + (uint64_t)value) & COUNT48;
+}
+
 /* STICKY FAULT BITS */
 static uint32_t any_step(const uint32_t *before, const uint32_t *after, int count, uint32_t bit) {
   for (int i = 0; i < count; i++)

@@ -51,6 +51,16 @@ int tt_model_record_pop(svBitVecVal *rec128); /* next record in stream order, 0 
 int tt_model_free_count(void);                /* free tokens at the end of crossing q */
 int tt_model_resp_ahead(void);                /* -1 if no response in q or it will be discarded */
 
+/* COUNTER MOVES
+   Adds value modulo 2^48 to a live 48-bit counter, index being the class for the per-class
+   kinds. The snapshot copies change at the next snapshot, as they do for counted events. */
+#define TT_MODEL_RAW 0
+#define TT_MODEL_ACCEPTED 1
+#define TT_MODEL_MB_RAW 2
+#define TT_MODEL_MB_ACCEPTED 3
+#define TT_MODEL_INPUT_COUNT 4
+void tt_model_counter_move(int kind, int index, long long value);
+
 /* DIAGNOSTICS */
 long long tt_model_crossing(void);   /* crossing number of the events now being reported */
 int tt_model_aligned_xid(int crossing); /* A(m) of a recent crossing, -1 when out of reach */

@@ -1606,6 +1606,48 @@ static void test_register_edges(void) {
   CHECK(read_ok(TT_ACTION_CMD(64)) == 0x61 && read_ok(TT_ACTION_MASK(64)) == 0xF00D, "action entry 64");
 }
 
+/* COUNTER MOVES */
+static void test_counter_move(void) {
+  start(4, 16, 256, 4);
+  run_to(1100);
+  snapshot_now();
+  uint64_t input_before = read48(TT_INPUT_COUNT(3));
+  uint64_t control_before = read48(TT_INPUT_COUNT(4));
+
+  tt_model_counter_move(TT_MODEL_RAW, 2, 0xFFFFFFFFll);
+  tt_model_counter_move(TT_MODEL_ACCEPTED, 2, 0x100000005ll);
+  tt_model_counter_move(TT_MODEL_MB_RAW, 0, 0xFFFFFFFFFFFFll);
+  tt_model_counter_move(TT_MODEL_MB_ACCEPTED, 0, 7);
+  tt_model_counter_move(TT_MODEL_MB_ACCEPTED, 0, 0xFFFFFFFFFFFFll);
+  tt_model_counter_move(TT_MODEL_INPUT_COUNT, 3, 0xFFFFFFF0ll);
+  tt_model_counter_move(TT_MODEL_RAW, 16, 9);
+  tt_model_counter_move(TT_MODEL_ACCEPTED, -1, 9);
+  tt_model_counter_move(5, 0, 9);
+  CHECK(read48(TT_RAW(2)) == 0, "RAW[2] moved before a snapshot");
+
+  snapshot_now();
+  uint64_t raw = read48(TT_RAW(2));
+  uint64_t accepted = read48(TT_ACCEPTED(2));
+  uint64_t mb_raw = read48(TT_MB_RAW);
+  uint64_t mb_accepted = read48(TT_MB_ACCEPTED);
+  uint64_t input_step = read48(TT_INPUT_COUNT(3)) - input_before;
+  uint64_t control_step = read48(TT_INPUT_COUNT(4)) - control_before;
+  printf("counter move: RAW[2] %012llx, ACCEPTED[2] %012llx, MB_RAW %012llx, MB_ACCEPTED %012llx\n",
+         (unsigned long long)raw, (unsigned long long)accepted, (unsigned long long)mb_raw,
+         (unsigned long long)mb_accepted);
+  CHECK(raw == 0xFFFFFFFFull, "RAW[2] %012llx", (unsigned long long)raw);
+  CHECK(accepted == 0x100000005ull, "ACCEPTED[2] %012llx", (unsigned long long)accepted);
+  CHECK(mb_raw == 0xFFFFFFFFFFFFull, "MB_RAW %012llx", (unsigned long long)mb_raw);
+  CHECK(mb_accepted == 6, "MB_ACCEPTED %012llx, the second move wraps", (unsigned long long)mb_accepted);
+  CHECK(input_step - control_step == 0xFFFFFFF0ull, "INPUT_COUNT[3] stepped %llx more than class 4",
+        (unsigned long long)(input_step - control_step));
+  for (int k = 0; k < 16; k++) {
+    if (k == 2) continue;
+    CHECK(read48(TT_RAW(k)) == 0 && read48(TT_ACCEPTED(k)) == 0, "class %d moved", k);
+  }
+  CHECK(read48(TT_RAW(16)) == 0, "RAW[16] beyond the classes moved");
+}
+
 /* THROUGHPUT */
 static uint32_t lfsr = 0x12345u;
 static uint32_t random32(void) {
@@ -1699,6 +1741,7 @@ int main(void) {
   test_snapshot_table();
   test_rate();
   test_register_edges();
+  test_counter_move();
   test_speed();
   printf("%d checks, %d failed\n", checks, failures);
   printf("%s\n", failures ? "FAIL" : "PASS");

@@ -153,6 +153,7 @@ module tt_tb;
   `include "tt_tb_tests_worst.svh"
   `include "tt_tb_tests_windows.svh"
   `include "tt_tb_tests_mixed.svh"
+  `include "tt_tb_tests_counters.svh"
 
   // ERRORS AND END OF TEST
   function automatic void fail(string message);
