@@ -54,13 +54,13 @@ Results
 -------
 
 Measured by ``make coverage`` on the data of ``make test`` from ``.ci/run`` in a fresh clone of
-commit 3927b9a, on 157 tests (99 top-level, 58 unit), all of which passed and were counted.
+commit db1cac1, on 243 tests (185 top-level, 58 unit), all of which passed and were counted.
 
 =============  =======================================  =======
 Check          Result                                   Verdict
 =============  =======================================  =======
-line           100.0% (2,214 of 2,214 lines)            pass
-branch         99.9% (964 of 965 branches)              pass
+line           100.0% (2,217 of 2,217 lines)            pass
+branch         99.9% (966 of 967 branches)              pass
 cover points   33 of 33 hit                             pass
 =============  =======================================  =======
 
@@ -123,7 +123,7 @@ on its own in a new build folder, the target fails and asks for ``make test`` fi
 merged database to ``build/cov/merged.dat``.
 
 The instrumented simulators are compiled like the plain ones, at ``-O1`` for the top level. The
-coverage points make the tests about 1.9 times slower, well inside their limits. ``make
-test-long``, ``make test-top``, ``make test-unit`` and the mutants build without coverage, and a
-plain build in the same folder makes the data of its variant stale. A simulator run by hand writes
-``coverage.dat`` into its working folder.
+coverage points made the tests about 1.9 times slower when this was measured on an earlier commit,
+well inside their limits. ``make test-long``, ``make test-top``, ``make test-unit`` and the mutants
+build without coverage, and a plain build in the same folder makes the data of its variant stale. A
+simulator run by hand writes ``coverage.dat`` into its working folder.

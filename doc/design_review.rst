@@ -173,13 +173,13 @@ Runs
 ----
 
 Every test named in the table is part of ``make test``, the ``tt_link_rx`` unit test ``flush``
-included, and all of them passed in ``.ci/run`` on commit 3927b9a ("Verification", section
-"Results"). The SVA properties of R1 are bound into
-``tt_token`` in every top-level test and in every ``tt_token`` unit test. ``make model`` found no
-error on commit eee0efd ("Protocol model", section "Sizes and results"), and ``make model-faults``
-showed each of its three weakened copies failing on commit c1a45ee.
+included, and all of them passed in ``.ci/run`` on commit db1cac1 ("Verification", section
+"Results"). The SVA properties named in the table are bound into the units in every top-level
+test, and those of R1 also into every ``tt_token`` unit test. ``make model`` found no error and
+``make model-faults`` showed each of its three weakened copies failing on commit 9bda43b
+("Protocol model", section "Sizes and results").
 
-``make pnr`` passes for all eight units with the present flow. The block at the reduced size
-(129,881 cells in ``make synth TT_SIZE=reduced``) is larger than the estimate in the failing case,
-which is why the units are laid out one by one. Both are given in "Synthesis and timing", sections
-"Unit runs at reduced size" and "Layout results".
+R9 is covered by its fix, not by its estimate. The block at the reduced size (129,918 cells in
+``make synth TT_SIZE=reduced`` on commit 9bda43b) is about twice the estimate in the failing case,
+which is why ``make pnr`` lays out the units one by one. All eight pass ("Synthesis and timing",
+sections "Unit runs at reduced size" and "Layout results").

@@ -703,7 +703,7 @@ staging words, ``GLITCHES`` read                       17       a row request be
 ``ROW_READ``                                           23       the next phase-0 slot of the class RAMs
 other page-3 reads                                     4        nothing
 ``RECLAIM`` write                                      576      room in the response FIFO
-other page-4 accesses                                  7        the token read window, phases 1 to 6
+other page-4 accesses                                  7        the token unit's answer, phases 1 to 6
 command counters, ``RESP_OCCUPANCY``                   5        nothing
 page 6 (history)                                       6        the history unit's answer
 ``INPUT_COUNT``, ``LUMI_BIN`` high word                4        nothing

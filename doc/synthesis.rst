@@ -176,37 +176,35 @@ Cells and timing at the default size
 ------------------------------------
 
 Cells and worst slacks of each unit in the block at the default size, from ``make synth`` on
-commit eee0efd, before placement and with an ideal clock. Setup is the worst path into the unit at
+commit db1cac1, before placement and with an ideal clock. Setup is the worst path into the unit at
 WC, ports included, register to register the worst path between registers and macros, and hold at
-BC. Two RTL changes came after that run and are not in these figures: the command slot of
-``tt_cmd`` follows the run bit (one term of one signal), and ``tt_link_rx`` keeps the
-``AUTO_MASK`` clears of a crossing in a register of one bit per word bit (256 flops at this size).
+BC.
 
 ===============  ==============  ==========  =============  ====================  ============
 Unit             Standard cells  RAM macros  Setup WC (ps)  Register to register  Hold BC (ps)
                                                             WC (ps)
 ===============  ==============  ==========  =============  ====================  ============
 ``tt_class``     31,446          25          1,591.4        1,881.7               -6.6
-``tt_cmd``       9,204           2           1,613.9        1,773.0               -9.7
-``tt_history``   11,396          1           1,152.8        1,727.6               -18.0
-``tt_link_rx``   135,534         0           1,594.4        1,594.4               10.8
+``tt_cmd``       9,313           2           1,659.0        1,805.7               -12.8
+``tt_history``   11,326          1           1,282.6        1,767.9               -18.0
+``tt_link_rx``   137,420         0           1,640.1        1,640.1               10.8
 ``tt_lumi``      40,111          8           1,829.1        1,829.1               1.1
-``tt_prescale``  18,696          2           1,560.3        1,560.3               -10.6
+``tt_prescale``  18,696          2           1,556.0        1,556.0               -10.6
 ``tt_regs``      9,671           0           1,668.0        1,767.7               16.4
-``tt_token``     8,186           4           1,421.3        1,761.7               -0.6
+``tt_token``     8,304           4           1,419.6        1,735.6               1.9
 top level        19              0
-total            264,263         42
+total            266,306         42
 ===============  ==============  ==========  =============  ====================  ============
 
 The 42 macros are 28 ``fakeram7_64x256``, 12 ``fakeram7_2048x39`` and 2 ``fakeram_256x64``. The
-worst setup slack of the design is 1,101.7 ps at WC, on a path from ``m_axis_tt_tready_i`` into
-the record counter of ``tt_history``. Before any hold repair, hold fails at 318 endpoints (worst
--18.0 ps, total -3,270.4 ps).
+worst setup slack of the design is 1,165.7 ps at WC. Before any hold repair, hold fails at 325
+endpoints (worst -18.0 ps, total -3,257.8 ps).
 
 Unit runs at reduced size
 -------------------------
 
-The same figures at the reduced size, from ``make synth TT_SIZE=reduced`` on commit 9bda43b.
+The same figures at the reduced size, from ``make synth TT_SIZE=reduced`` on commit 9bda43b, whose
+RTL is that of db1cac1.
 
 ===============  ==============  ==========  =============  ====================  ============
 Unit             Standard cells  RAM macros  Setup WC (ps)  Register to register  Hold BC (ps)
@@ -252,18 +250,22 @@ Slacks, TNS and the hold drop are in ps.
 Unit             Commit   Cells   Macros  Core / die (µm²)  Setup WC, TNS  Hold BC, TNS  Hold drop  DRC  Unrouted  Minutes
 ===============  =======  ======  ======  ================  =============  ============  =========  ===  ========  =======
 ``tt_class``     368205e  16,510  3       15,980 / 16,513   761.0, 0       33.2, 0       7.1        0    0         62.3
-``tt_cmd``       368205e  14,612  2       7,115 / 7,487     920.3, 0       21.0, 0       19.1       0    0         36.4
+``tt_cmd``       18a89df  14,570  2       7,106 / 7,462     913.8, 0       31.9, 0       8.3        0    0         33.5
 ``tt_history``   a44ccb8  15,735  1       8,542 / 8,945     668.9, 0       17.1, 0       22.7       0    0         41.7
-``tt_link_rx``   817039b  32,284  0       8,951 / 9,364     716.0, 0       28.4, 0       11.8       0    0         44.8
+``tt_link_rx``   18a89df  32,931  0       9,048 / 9,459     678.2, 0       33.6, 0       6.5        0    0         71.8
 ``tt_lumi``      817039b  21,843  8       72,652 / 73,806   964.4, 0       32.2, 0       7.1        0    0         55.9
-``tt_prescale``  a44ccb8  31,721  0       9,348 / 9,751     559.3, 0       35.9, 0       4.1        0    0         63.8
+``tt_prescale``  d06e8f0  31,721  0       9,348 / 9,751     559.3, 0       35.9, 0       4.1        0    0         110.7
 ``tt_regs``      eee0efd  13,946  0       3,314 / 3,562     755.5, 0       34.5, 0       5.5        0    0         26.7
-``tt_token``     7f61737  30,214  1       10,554 / 11,006   456.1, 0       15.3, 0       24.8       0    0         66.1
+``tt_token``     d06e8f0  30,214  1       10,554 / 11,006   456.1, 0       15.3, 0       24.8       0    0         112.5
 ===============  =======  ======  ======  ================  =============  ============  =========  ===  ========  =======
 
-The runs took their RTL from the commit in the table, and no unit RTL that a layout takes has
-changed since. The run time of ``tt_token`` leaves out a first detailed route of 38 minutes that the
-out-of-memory killer stopped beside another layout. The flow resumed from global route.
+Each run took its RTL from a fresh clone of the commit in the table. ``tt_cmd`` and ``tt_link_rx``,
+whose RTL changed with the fixes of S6 and S7, and ``tt_prescale`` and ``tt_token`` were laid out
+again for the release. For the other units the RTL that the layout takes and the flow files are the
+same at the release, but for comments in ``syn/config.mk``. The flow gives the same layout from the
+same input: ``tt_prescale`` and ``tt_token`` gave the figures of their earlier runs on a44ccb8 and
+7f61737 again, and their run times of about 110 minutes come from sharing the machine with
+simulations.
 
 The hold drop is the worst hold slack after the repair of global route less the final hold slack at
 BC. It stays below ``HOLD_SLACK_MARGIN`` in every unit, so the margin covers it.
@@ -282,8 +284,8 @@ Known limits
 
 * The block is larger than the design review expected. "Design review", section "Faults and
   fixes", fault R9, estimated 60,000 to 70,000 cells at the reduced size, and ``make synth
-  TT_SIZE=reduced`` gives 129,881 standard cells. At the default size ``tt_link_rx`` alone has
-  135,534 of the 264,263 standard cells (``make synth``).
+  TT_SIZE=reduced`` gives 129,918 standard cells. At the default size ``tt_link_rx`` alone has
+  137,420 of the 266,306 standard cells (``make synth``).
 * No layout of the whole block exists at either size. The unit layouts give every unit port the
   block's port budgets, so the paths between units are timed only before placement.
 * The timing of ``make synth`` has no wire parasitics and an ideal clock. Its slacks shrink after

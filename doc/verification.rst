@@ -418,7 +418,8 @@ holds the resolutions:
   ``tt_prescale`` moved into ``tt_phase_copy``, and the glitch counters of ``tt_class_busy`` into a
   RAM). M31 and M32 were drawn in their place.
 * M19 is equivalent, because both casts zero-extend the one-bit operand to the same sum. It is
-  proved with eqy by ``scripts/mutants.py prove M19``, which ``make mutants`` does not rerun.
+  proved with eqy by ``scripts/mutants.py prove M19``, last run on the RTL of db1cac1, which
+  ``make mutants`` does not rerun.
 * M22 (reverse rotation of the return arbiter) is waived. The interface specification, section
   "Returns", leaves the order free as long as a requesting source is passed by at most three
   acceptances of the others, and that bound, which ``return_arbiter`` checks, holds for either
@@ -427,50 +428,52 @@ holds the resolutions:
 Results
 -------
 
-The targets are the requirements' figures. ``make test``, ``make coverage``, ``make formal``,
-``make mutants`` and ``make ci`` are from ``.ci/run`` in a fresh clone of commit 3927b9a with an
-empty HOME, and ``make test-long`` was run on commit eee0efd, whose RTL and tests are the same.
+The targets are the figures of the block's requirements. ``make test``, ``make coverage``,
+``make formal``, ``make mutants`` and ``make ci`` are from ``.ci/run`` in a fresh clone of commit
+db1cac1 with an empty HOME, beside a unit layout and a synthesis. ``make test-long`` was run on commit 9bda43b,
+whose RTL is the same.
 
 ==================  ============================  ==================================================
 Make target         Target                        Result
 ==================  ============================  ==================================================
-``make test``       command word exactly 3        1,075,763 of 1,075,763 slots carry the aligned ID
+``make test``       command word exactly 3        2,216,520 of 2,216,520 slots carry the aligned ID
                     crossings (27 cycles) after   of crossing ``n-4`` and match the model,
-                    its aligned input             ``cmd_valid_o`` low in the 8,614,566 other cycles
+                    its aligned input             ``cmd_valid_o`` low in the 17,748,249 other
+                                                  cycles, and high through the wrap of the
+                                                  crossing number in ``xnum_wrap``
 ``make test-long``  the same                      1,002,378 of 1,002,378 slots, 8,019,060 other
                                                   cycles
-``make test``       every valid response in       32,372 responses, the largest ``k`` 250 issued
-                    order within ``4(k+1)``       after 272 crossings (bound 1,004), smallest margin
+``make test``       every valid response in       59,350 responses, the largest ``k`` 250 issued
+                    order within ``4(k+1)``       after 517 crossings (bound 1,004), smallest margin
                     crossings                     0 crossings (``k = 0``), none after ``a+4+3k``
 ``make test-long``  the same                      122,187 responses checked, largest ``k`` 10,
                                                   smallest margin 0 crossings (``k = 0``)
-``make test``       free plus outstanding tokens  115 quiet points, ``FREE_COUNT`` equal to the
-                    equal ``N_TOKENS``            model at each
-``make test-long``  the same after 10^6 random    21 quiet points over 1,002,383 crossings,
-                    crossings with faults         429,652 Initiates, 12,859 stale tokens reclaimed,
-                                                  ``FREE_COUNT`` equal to the model at each
-``make test``       every 1- to 3-bit frame       14,234 frames corrupted per build, 14,234 counted,
-                    error detected, none fires a  no Initiate from a corrupted crossing
-                    class
-``make test``       no trigger reaches a busy     219,642 Initiates checked, 13,506 while the filter
-                    partition                     held a low line busy, 11,121 glitches counted
+``make test-long``  free plus outstanding tokens  21 quiet points over 1,002,383 crossings,
+                    equal 4,096 after 10^6        429,652 Initiates, 12,859 stale tokens reclaimed,
+                    random crossings with faults  ``FREE_COUNT`` equal to the model at each
+``make test``       every 1- to 3-bit frame       14,234 frames corrupted on each of four builds,
+                    error detected, none fires a  56,936 in all, every one counted, no Initiate from
+                    class                         a corrupted crossing
+``make test``       no trigger reaches a busy     404,854 Initiates checked, 23,831 while the filter
+                    partition                     held a low line busy, 22,135 glitches counted
 ``make test``       sticky bits and ``irq_o``     18 cases per build for the 13 fault bits other
-                                                  than hot and stuck, which ``rates`` checks at two
-                                                  window ends. ``irq_o`` compared in 9,693,773
-                                                  cycles, 283,629 of them high
-``make test``       every register read           177,797 of 193,777 reads compared with the model,
-                    predicted                     101,486 of them live. The others are error reads,
-                                                  latched high words that ``lumi_wide`` checks
-                                                  itself, and the reads of ``regmap``, checked for
+                                                  than hot and stuck, which ``rates`` and
+                                                  ``rate_windows`` check at two window ends each.
+                                                  ``irq_o`` compared in 19,971,315 cycles, 394,117
+                                                  of them high
+``make test``       every register read           349,291 of 380,825 reads compared with the model,
+                    predicted                     198,113 of them live. The others are error reads,
+                                                  38 reads that may return either of two values,
+                                                  and the reads of ``regmap``, checked for
                                                   ``pslverr_o``
-``make test``       no access waits past its      250,771 accesses checked against the bound of
+``make test``       no access waits past its      486,173 accesses checked against the bound of
                     bound (at most 64 crossings)  their kind, the longest 226 cycles (``ROW_WRITE``
-                                                  during a swap). 936 token and luminosity accesses
-                                                  refused before crossing 1024
+                                                  during a swap). 1,439 token and luminosity
+                                                  accesses refused before crossing 1024
 ``make test``       shadow registers and swaps    17 of 20 register groups in ``shadow`` and 3 in
                     effective at their crossing   ``rates``. 5 swap pairs per build, the closest 25
                                                   crossings apart
-``make test``       every test passes             99 top-level tests on four builds and 58 unit
+``make test``       every test passes             185 top-level tests on five builds and 58 unit
                                                   tests
 ``make coverage``   90% of lines and branches,    100.0% of lines, 99.9% of branches, 33 of 33 cover
                     every cover point             points ("Code coverage", section "Results")
@@ -478,20 +481,24 @@ Make target         Target                        Result
                     order                         and response ordering proved unbounded, every
                                                   cover reached
 ``make mutants``    every mutant killed,          28 of 30 killed, M22 waived, M19 equivalent from
-                    equivalent or waived          its resolution
-``make ci``         half an hour                  231 checks passed, none failed. ``.ci/run`` took
-                                                  17 min 1 s on the quiet 8-core machine,
-                                                  ``make test`` 10 min 39 s of it
+                                                  its resolution
+                    equivalent or waived
+``make ci``         half an hour                  317 checks passed, none failed. ``.ci/run`` took
+                                                  31 min 49 s beside a unit layout and a
+                                                  synthesis, ``make test`` 23 min 26 s of it. A
+                                                  second ``.ci/run`` of the same commit on the
+                                                  quiet 8-core machine passed the same 317 checks
+                                                  in 24 min 6 s, ``make test`` 16 min 12 s of it
 ==================  ============================  ==================================================
 
-To show that the testbench's own checks can fail, we applied deliberate test bugs to copies of the
-testbench, of the C model or of ``tt_class`` and ran each affected test with
-``+MAX_ERRORS=100000`` on the small build. Each bug was reported by the check it targeted: the
-issued mask against the filtered busy history (filter one cycle too long), ``GLITCHES[p]`` (glitches
-counted twice), the minimum-bias slot prediction and ``MB_RAW`` (request one crossing early), the
-record minimum-bias flag, ``STATUS`` bit 10 and the pending bits, ``irq_o`` against
-``IRQ_ENABLE``, an ``IRQ_STATUS`` case, ``ACCEPTED[k]`` against the records, ``STALE`` in the
-``AGE_LIMIT`` case, ``HOT[1]`` after the ``NOFIRE`` swap, the response bound (``a+3+3k``),
+To show that the testbench's own checks can fail, we applied, on commits before the release,
+deliberate test bugs to copies of the testbench, of the C model or of ``tt_class`` and ran each
+affected test with ``+MAX_ERRORS=100000`` on the small build. Each bug was reported by the check it
+targeted: the issued mask against the filtered busy history (filter one cycle too long),
+``GLITCHES[p]`` (glitches counted twice), the minimum-bias slot prediction and ``MB_RAW`` (request
+one crossing early), the record minimum-bias flag, ``STATUS`` bit 10 and the pending bits, ``irq_o``
+against ``IRQ_ENABLE``, an ``IRQ_STATUS`` case, ``ACCEPTED[k]`` against the records, ``STALE`` in
+the ``AGE_LIMIT`` case, ``HOT[1]`` after the ``NOFIRE`` swap, the response bound (``a+3+3k``),
 ``blank_rows`` (two RTL bugs, also on the default build), ``xnum_start`` and ``status_edges``
 (``XNUM``, ``XID``, locked, pending and running bits a cycle or a crossing off, in the model or the
 testbench), and ``lumi_wide`` (sums kept to 32 bits in the model, taken a crossing early, and the
@@ -661,8 +668,9 @@ Known weaknesses
   ``tt_link_channel`` start with one random value per array in Verilator, so a single word left out
   of an initialisation pass is caught only when its own start value shows. A luminosity bin whose
   epoch bit differs from its table's reads as zero, so a bin left out of the clearing pass is missed
-  on about half the initial-state seeds. With bin 0 of both tables left out (a deliberate test bug
-  on a copy), ``lumi`` on the small build passed on the seed that ``make test`` gives it.
+  on about half the initial-state seeds. With bin 0 of both tables left out (on an earlier commit, a
+  deliberate test bug on a copy), ``lumi`` on the small build passed on the seed that ``make test``
+  gives it.
 * At gate level (``make gate``, "Synthesis and timing", section "Flow") the hot and stuck bits of
   ``IRQ_STATUS`` are checked only while clear, because only ``rates`` raises them and ``make gate``
   does not run it. Its Verilator runs use behavioural models of the two flop cells in place of the

@@ -7,7 +7,7 @@ crossings after the crossing's aligned input. It follows the Level-0 trigger con
 "Trigger Level 0 Architecture: TCU and DSM Boards" (section 3) and uses its command encodings.
 
 The block is written in SystemVerilog for ASAP7 at 360 MHz, with one clock and a bunch-crossing
-strobe every ninth cycle.
+strobe every ninth cycle. This is version 1.0, and its `ID` register reads 0x54540100.
 
 ## Block diagram
 
@@ -26,7 +26,8 @@ strobe every ninth cycle.
                                                           age scan
                                                tt_history ◄──┘
                                                record queue ─────────────► m_axis_tt
- APB4 ──► tt_regs (timebase, shadow configuration, requests, IRQ) ──► every unit ──► irq_o
+ APB4 ◄─► tt_regs (timebase, shadow configuration, requests) ◄─► every unit
+          tt_regs_irq (sticky fault bits) ──────────────────────────────────► irq_o
 ```
 
 ## Features
@@ -36,7 +37,7 @@ strobe every ninth cycle.
   channel-valid bit for every invalid channel.
 - Per-bit rate monitors over 65,536-crossing windows with hot, stuck-at-one and stuck-at-zero
   flags and automatic masks. A class that reads a masked bit or an invalid channel never fires.
-- 64 mask-and-value classes evaluated eight per cycle from double-banked lane RAMs, with
+- 64 mask-and-value classes evaluated in rows of eight from double-banked lane RAMs, with
   required-idle partitions, a busy glitch filter and a 24-bit minimum-bias generator.
 - 24-bit prescalers, 48-bit raw and accepted counters with atomic snapshots.
 - Action table of Initiate or Ignore entries, deadtime (minimum gap, two leaky buckets, no four
@@ -51,9 +52,9 @@ strobe every ninth cycle.
   a scrub of stale bins, and per-class input counters.
 - APB4 register port, shadowed run configuration applied at a programmed crossing, snapshots,
   pointer reset and crossing-ID load at programmed crossings, sticky fault bits and an interrupt.
-    Live counts change only at crossing boundaries, and the sticky bits of the events of one
-  crossing are set together at the start of the second crossing after it. No access waits longer
-  than 64 crossings, and the longest wait of every kind of access is specified.
+  Live counts change only at crossing boundaries, and the sticky bits of the events of one
+  crossing are set together at the start of the second crossing after it. The longest wait of
+  every kind of access is specified, and none is longer than 64 crossings.
 
 The ports, timing, formats, register map and every rule that verification needs are in the
 ["Tattler-TCU interface specification"](doc/interface.rst). The software register header is
@@ -86,7 +87,8 @@ The test command, which CI runs, is:
 
 It runs `make lint` (Verilator `-Wall` and slang), `make elab` (Yosys: no latch, loop, undriven
 or multiply driven net), `make model-selftest`, `make test` (unit and top-level tests at the
-default size and at the ends of the parameter ranges, every one from a random initial state),
+default size, at the ends of the parameter ranges and at one size inside them, every one from a
+random initial state),
 `make coverage`, `make formal` and `make mutants` (one make per mutant), side by side within
 the machine's cores (or `CI_JOBS`), and prints `N passed, N failed`. The simulators of
 `make test` carry Verilator's line and cover-property points, and every test that passes leaves
@@ -101,67 +103,92 @@ These targets run outside CI:
 
 | Target | What it does | Last run |
 | --- | --- | --- |
-| `make test-long` | the 10^6-crossing token test | commit eee0efd |
-| `make model` | the Murphi model (Rumur, Debian package `rumur`) | commit eee0efd (the model has no RTL in it) |
-| `make model-faults` | three copies of the Murphi model with deliberate test bugs, each of which must give a counterexample | commit c1a45ee (3 of 3 caught) |
-| `make synth` | synthesis and timing of the whole block | commit eee0efd (default size), eee0efd (reduced size) |
-| `make pnr` | layout of each unit at the reduced size | see the results below |
-| `make gate` | the reduced netlist against the model in Verilator, and from X in Icarus | see the results below |
+| `make test-long` | the 10^6-crossing token test | commit 9bda43b |
+| `make model` | the Murphi model (Rumur, Debian package `rumur`) | commit 9bda43b |
+| `make model-faults` | three copies of the Murphi model with deliberate test bugs, each of which must give a counterexample | commit 9bda43b (3 of 3 caught) |
+| `make formal-faults` | seven copies of the RTL with deliberate test bugs, each of which must fail a proof with a trace from reset | commit 18a89df (7 of 7 caught) |
+| `make synth` | synthesis and timing of the whole block | commit db1cac1 (default size), 9bda43b (reduced size) |
+| `make pnr` | layout of each unit at the reduced size | see "Synthesis and timing", section "Layout results" |
+| `make gate` | the reduced netlist against the model in Verilator, and from X in Icarus | commit 9bda43b |
 
 ## Measured results
 
-Each figure names the make target that measured it. The targets are the requirements' figures.
-`make test`, `make coverage`, `make formal` and `make mutants` are from `.ci/run` in a fresh clone
-of commit 3927b9a with an empty HOME on the quiet 8-core machine (231 checks passed, none failed,
-in 17 min 1 s against the 30-minute aim).
+Each figure names the make target that measured it, and the targets are the figures of the block's
+requirements. `make test`, `make coverage`, `make formal` and `make mutants` are from `.ci/run` in a
+fresh clone of commit db1cac1 with an empty HOME (317 checks passed, none failed, in 31 min 49 s
+beside a unit layout and a synthesis, and in 24 min 6 s in a second run on the quiet 8-core machine,
+against the 30-minute aim). The other targets ran on the commits given in the table above, each of
+which has the RTL of db1cac1 for what the target takes.
 
 | Target | Result | Measured by |
 | --- | --- | --- |
-| Command exactly 3 crossings (27 cycles) after aligned input | 1,075,763 of 1,075,763 slots in `make test` and 1,002,378 of 1,002,378 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle | `make test`, `make test-long` |
-| Every valid response issued in order within 4(k+1) crossings | 32,372 responses in `make test`, the largest k 250 issued after 272 crossings (bound 1,004), smallest margin 0 crossings (k = 0), none after slot a+4+3k. 122,187 responses checked in the long run, smallest margin 0 crossings | `make test`, `make test-long` |
-| Free plus outstanding tokens equal 4,096 after 10^6 random crossings with faults | 1,002,383 crossings, 429,652 Initiates, 12,859 stale tokens reclaimed, free plus allocated equal to 4,096 and FREE_COUNT equal to the model at all 21 checks | `make test-long` |
-| Every injected 1- to 3-bit frame error detected, none fires a class | 14,234 corrupted frames injected per build, 14,234 counted, no Initiate in a corrupted crossing | `make test` (`crc`) |
-| Tests | 99 top-level tests (default, small, narrow and wide builds) and 58 unit tests pass, each from a random initial state | `make test` |
-| Registers and `irq_o` against the model | 177,797 of 193,777 APB reads compared with the model (101,486 of them live registers). The others are error reads, latched high-word reads that `lumi_wide` checks itself, and the reads of `regmap`, which are checked for `pslverr_o` against the testbench's own decode of the register map. `irq_o` compared in 9,693,773 cycles | `make test` |
-| No APB access waits longer than 64 crossings | 250,771 accesses checked against the bound of their kind, the longest 226 cycles (`ROW_WRITE` during a swap), 936 token and luminosity accesses refused before crossing 1024 | `make test` |
-| CI within 30 minutes | 231 checks passed in 17 min 1 s on the quiet 8-core machine | `make ci` |
-| Code coverage, target 90% of lines and branches | 100.0% of lines, 99.9% of branches | `make coverage` |
+| Command exactly 3 crossings (27 cycles) after aligned input | 2,216,520 of 2,216,520 slots in `make test` and 1,002,378 of 1,002,378 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle and high through the wrap of the crossing number (`xnum_wrap`) | `make test`, `make test-long` |
+| Every valid response issued in order within 4(k+1) crossings | 59,350 responses in `make test`, the largest k 250 issued after 517 crossings (bound 1,004), smallest margin 0 crossings (k = 0), none after slot a+4+3k. 122,187 responses checked in the long run, smallest margin 0 crossings | `make test`, `make test-long` |
+| Free plus outstanding tokens equal 4,096 after 10^6 random crossings with faults | 1,002,383 crossings, 429,652 Initiates, 12,859 stale tokens reclaimed, `FREE_COUNT` equal to the model at all 21 quiet points | `make test-long` |
+| Every injected 1- to 3-bit frame error detected, none fires a class | 14,234 corrupted frames injected on each of the four builds that run `crc`, every one counted, no Initiate in a corrupted crossing | `make test` (`crc`) |
+| Tests | 185 top-level tests (default, small, narrow, wide and mid builds) and 58 unit tests pass, each from a random initial state | `make test` |
+| Registers and `irq_o` against the model | 349,291 of 380,825 APB reads compared with the model (198,113 of them live registers). The others are error reads, 38 reads that the specification lets return either of two values, and the reads of `regmap`, which are checked for `pslverr_o` against the testbench's own decode of the register map. `irq_o` compared in 19,971,315 cycles | `make test` |
+| No APB access waits longer than 64 crossings | 486,173 accesses checked against the bound of their kind, the longest 226 cycles (`ROW_WRITE` during a swap), 1,439 token and luminosity accesses refused before crossing 1024. `wait_worst` drives the scrub with reads back to back and `RECLAIM` with the response FIFO nearly full | `make test` |
+| CI within 30 minutes | 317 checks passed in 31 min 49 s beside a unit layout and a synthesis and in 24 min 6 s on the quiet 8-core machine | `make ci` |
+| Code coverage, target 90% of lines and branches | 100.0% of lines (2,217), 99.9% of branches (966 of 967) | `make coverage` |
 | Test-plan cover points | 33 of 33 hit | `make coverage` |
-| Formal proofs | Token conservation and ownership (8 and 16 tokens) and response ordering proved unbounded by k-induction, and every cover reached | `make formal` |
-| Mutants | 30 in the table. 28 killed and 1 waived (M22). M19 is counted as equivalent from its resolution, proved with eqy by `scripts/mutants.py prove M19`, which `make mutants` does not rerun | `make mutants` |
-| Protocol model | no error in 24,328 and 58,244 states | `make model` |
-| Synthesis at 360 MHz, slow corner, before placement | 264,263 cells, 42 RAM macros, worst setup slack +1,101.7 ps at the default size; 129,881 cells, 15 macros, +1,026.9 ps at the reduced size | `make synth` |
-| Layout at the reduced size, every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, at most 40,000 cells | `tt_class`, `tt_cmd`, `tt_history`, `tt_link_rx`, `tt_lumi`, `tt_prescale`, `tt_regs`, `tt_token` pass with the present flow: 16,510, 14,612, 15,735, 32,284, 21,843, 31,721, 13,946, 30,214 standard cells, setup +761.0, +920.3, +668.9, +716.0, +964.4, +559.3, +755.5, +456.1 ps at WC and hold +33.2, +21.0, +17.1, +28.4, +32.2, +35.9, +34.5, +15.3 ps at BC, 0 DRC violations, every net routed. | `make pnr` |
-| Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit eee0efd) | `make gate` |
+| Formal proofs | Token conservation and ownership (8 and 16 tokens) and response ordering proved unbounded by k-induction, and every cover reached. All seven deliberate test bugs of the proofs are caught with a trace from reset (`make formal-faults`) | `make formal`, `make formal-faults` |
+| Mutants | 30 in the table. 28 killed and 1 waived (M22). M19 is counted as equivalent from its resolution, proved with eqy by `scripts/mutants.py prove M19` on the RTL of db1cac1, which `make mutants` does not rerun | `make mutants` |
+| Protocol model | no error in 24,328 and 58,244 states, and all three weakened copies fail | `make model`, `make model-faults` |
+| Synthesis at 360 MHz, slow corner, before placement | 266,306 cells, 42 RAM macros, worst setup slack +1,165.7 ps at the default size (commit db1cac1); 129,918 cells, 15 macros, +1,030.4 ps at the reduced size (commit 9bda43b) | `make synth` |
+| Layout of each unit at the reduced size: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each unit at most 40,000 cells (the size of one layout run) | All eight units pass: 16,510 (`tt_class`), 14,570 (`tt_cmd`), 15,735 (`tt_history`), 32,931 (`tt_link_rx`), 21,843 (`tt_lumi`), 31,721 (`tt_prescale`), 13,946 (`tt_regs`) and 30,214 (`tt_token`) standard cells, setup slack at WC +456.1 ps or more, hold slack at BC +15.3 ps or more, 0 DRC violations, every net routed. The commit of each run is in "Synthesis and timing", section "Layout results" | `make pnr` |
+| Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit 9bda43b) | `make gate` |
 
-The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32)
-are tested at their ends by the small, narrow and wide builds of `make test`. The synthesis and
-layout results per unit are in ["Synthesis and timing"](doc/synthesis.rst), the verification
-plan in ["Verification"](doc/verification.rst) and the coverage in
-["Code coverage"](doc/coverage.rst).
+The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32) are
+tested at their ends by the small, narrow and wide builds of `make test`, which run the directed
+tests, and inside them by the mid build (7 channels, 24 classes, 1,024 tokens, depth 13), which
+runs `smoke` and `random`. The synthesis and layout results per unit are in
+["Synthesis and timing"](doc/synthesis.rst), the verification plan in
+["Verification"](doc/verification.rst), the design review in ["Design review"](doc/design_review.rst)
+and the coverage in ["Code coverage"](doc/coverage.rst).
 
 ## Known issues
 
-- The block is larger than the design review expected: 129,881 cells at the reduced size against
-  the estimate of 60,000 to 70,000 of fault R9 (`make synth TT_SIZE=reduced`), mostly in flop
-  counters with snapshot copies and in the per-bit rate monitors, so the units are laid out one by
-  one ("Synthesis and timing", section "Known limits").
+No known fault delivers a wrong value as valid or stops an output or an access. What remains is
+listed here, with the section that gives the detail.
 
+- The block is larger than the design review expected: 129,918 cells at the reduced size against
+  the estimate of 60,000 to 70,000 of fault R9 ("Design review", section "Faults and fixes"), so
+  the units are laid out one by one. No layout of the whole block exists, so the paths between
+  units are timed only before placement, against the port budgets that each unit layout assumes
+  ("Synthesis and timing", section "Known limits").
+- `tt_class`, `tt_history`, `tt_lumi` and `tt_regs` were not laid out again on the release
+  commits. Their layouts ran on earlier commits whose RTL for these units and whose flow files are
+  the same, but for comments ("Synthesis and timing", section "Layout results").
 - M22 (reverse rotation of the return arbiter) is waived, because the specification leaves the
-  rotation free. M19 is counted as equivalent from its eqy proof, which `make mutants` does not
-  rerun ("Verification", section "Mutants").
-- The wait bounds of `RECLAIM` and of the luminosity scrub rest on an analysis of the RTL and on
-  simulation assertions, not on a proof ("Verification", section "Known weaknesses").
+  rotation free within its bound. M19 is counted as equivalent from its eqy proof, which
+  `make mutants` does not rerun ("Verification", section "Mutants").
+- The wait bound of `RECLAIM` rests on an analysis of the RTL and on `wait_worst`, which reaches
+  206 of the 576 cycles allowed, because the response FIFO reaches 252 of its 256 entries from the
+  ports. The scrub bound rests on the same analysis, the assertions and a test with 4,095 stale
+  bins read back to back ("Verification", section "Known weaknesses").
+- The 48-bit event counters pass 2^32 only where `counter_carry` moves them there from the
+  testbench, their wrap at 2^48 is not simulated, and neither is the wrap of the 24-bit prescale
+  counter of factor 0 ("Verification", section "Known weaknesses").
+- The fakeram models and the unreset link slots start with one random value per array, so a word
+  left out of an initialisation pass shows only on the seeds where its start value differs
+  ("Verification", section "Known weaknesses").
 - One branch arm of `tt_token`, the fall-through of the state RAM schedule, cannot be reached and
   is not excluded, because exclusions keep whole lines ("Code coverage", section "Uncovered
   code").
 - The token proofs run at pools of 8 and 16 tokens, below the build range, because the ownership
-  invariant grows with the square of the pool. Their SVA versions run at the build sizes. No run of
-  `formal/run.py --faults` is recorded ("Verification", section "Known weaknesses").
+  invariant grows with the square of the pool. Their SVA versions run at the build sizes
+  ("Verification", section "Assertions and formal proofs").
 - The Murphi model checks the crossing-level order of events, not the cycle-level schedule of the
   token state RAM ("Protocol model", section "What it leaves out").
 - At gate level the hot and stuck bits of `IRQ_STATUS` are checked only while clear, because only
   `rates` raises them and `make gate` does not run it.
-- The other weaknesses of the tests, among them rules that the model implements but no test
-  reaches and counters whose high words are read as zero only, are listed in "Verification",
-  section "Known weaknesses".
+- Seeds are fixed. The last sweep of every top-level test over further seeds was made on an
+  earlier commit, before the APB wait rules and the fixes of S6 and S7 ("Verification", section
+  "Known weaknesses").
+- By specification, software must not interleave the reads of two 48-bit registers of one page,
+  must write an action entry's mask and command with no action-table read between them, and
+  cannot tell a duplicate return that carries the token's current crossing ID from a valid one
+  ("Tattler-TCU interface specification", sections "Snapshots and counters", "Page 5, command"
+  and "Returns").
+- The other weaknesses of the tests are listed in "Verification", section "Known weaknesses".
