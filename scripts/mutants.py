@@ -192,14 +192,15 @@ def run_one(row, build):
     """Verdict of one mutant. Its copy is removed afterwards and its log kept beside it."""
     work = os.path.join(build, row["id"])
     try:
-        row, verdict, tail = test_one(row, work, build)
+        row, verdict, log = test_one(row, work, build)
         with open(work + ".log", "w") as handle:
-            handle.write(tail)
+            handle.write(log)
+        tail = log[-400:]
         if verdict == "no-build":
-            tail = tail[-400:] + "\n" + build_log_tail(work)
-        return row, verdict, tail[-2000:] if verdict == "no-build" else tail[-400:]
+            tail = (tail + "\n" + build_log_tail(work))[-2000:]
+        return row, verdict, tail
     finally:
-        # About 0.5 GB a copy, so the whole table would need 15 GB of disk if they were kept.
+        # The copies take 0.3 to 0.5 GB each, 10 GB for the whole table if they were kept.
         shutil.rmtree(work, ignore_errors=True)
 
 
