@@ -61,10 +61,18 @@ module tt_link_channel
   logic [DISTANCE_BITS-1:0] slot_sum;
   logic [   INDEX_BITS-1:0] frame_index;
 
-  tt_link_crc u_crc (
-      .frame_i(frame_q),
-      .good_o (crc_good)
+  logic [15:0] crc_calc;
+
+  tt_link_crc #(
+      .DATA_BITS(FRAME_BITS - 16),
+      .POLY     (CRC_POLY),
+      .INIT     (CRC_INIT)
+  ) u_crc (
+      .data_i({frame_q.payload, frame_q.xid}),
+      .crc_o (crc_calc)
   );
+
+  assign crc_good = (crc_calc == frame_q.crc);
 
   assign distance = frame_q.xid - arrival_xid_i;
   assign in_window = distance != '0 && 32'(distance) <= ALIGN_DEPTH;

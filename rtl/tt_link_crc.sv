@@ -1,33 +1,27 @@
-// CRC-16 check of one link frame.
+// CRC-16 of a link frame's payload and crossing ID.
 
-module tt_link_crc
-  import tt_pkg::*;
-(
-    input  tt_frame_t frame_i,
-    output logic      good_o
+module tt_link_crc #(
+    parameter int unsigned DATA_BITS = 28,
+    parameter logic [15:0] POLY = 16'h1021,  // x^16+x^12+x^5+1
+    parameter logic [15:0] INIT = 16'hFFFF
+) (
+    input  logic [DATA_BITS-1:0] data_i,
+    output logic [         15:0] crc_o
 );
 
-  `include "tt_assert.svh"
-
-  localparam int unsigned CRC_BITS = $bits(frame_i.crc);
-  localparam int unsigned DATA_BITS = FRAME_BITS - CRC_BITS;
-
-  logic [DATA_BITS-1:0] data;
-  logic [ CRC_BITS-1:0] remainder;
-  logic                 feedback;
-
-  assign data = {frame_i.payload, frame_i.xid};
+  logic [15:0] remainder;
+  logic        feedback;
 
   // SERIAL DIVISION, MOST SIGNIFICANT BIT FIRST
   always_comb begin
-    remainder = CRC_INIT;
+    remainder = INIT;
     feedback  = 1'b0;
     for (int b = DATA_BITS - 1; b >= 0; b--) begin
-      feedback  = remainder[CRC_BITS-1] ^ data[b];
-      remainder = {remainder[CRC_BITS-2:0], 1'b0} ^ (feedback ? CRC_POLY : '0);
+      feedback  = remainder[15] ^ data_i[b];
+      remainder = {remainder[14:0], 1'b0} ^ (feedback ? POLY : '0);
     end
   end
 
-  assign good_o = (remainder == frame_i.crc);
+  assign crc_o = remainder;
 
 endmodule

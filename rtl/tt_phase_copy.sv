@@ -1,8 +1,9 @@
 // Local copy of the crossing phase, one-hot and binary, one register stage from the timebase.
 
-module tt_phase_copy
-  import tt_pkg::*;
-(
+module tt_phase_copy #(
+    parameter int unsigned PHASES = 9,
+    parameter int unsigned PHASE_BITS = 4
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic [PHASE_BITS-1:0] phase_i,
