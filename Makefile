@@ -3,6 +3,7 @@
 export TT_ROOT := $(abspath .)
 BUILD ?= $(TT_ROOT)/build
 FILELIST := $(TT_ROOT)/rtl/tattler_tcu.f
+CALO_FILELIST := $(TT_ROOT)/rtl/tattler_calo.f
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
@@ -27,15 +28,30 @@ ci:
 
 lint: lint-verilator lint-slang
 
+# Both blocks, each at its default size and at the ends of its build parameters.
+CALO_LINT_SIZES = "" \
+  "-DTT_CALO_N_ETA=8 -DTT_CALO_ALIGN_DEPTH=4 -DTT_CALO_RING_DEPTH=64 -DTT_CALO_HOT_WINDOW_LOG2=8" \
+  "-DTT_CALO_ALIGN_DEPTH=32 -DTT_CALO_RING_DEPTH=1024"
+
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module tattler_tcu $(TT_ROOT)/rtl/lint.vlt -f $(FILELIST)
+	for size in $(CALO_LINT_SIZES); do \
+	  echo "tattler_calo $$size"; \
+	  $(VERILATOR) --lint-only -Wall --top-module tattler_calo $$size $(TT_ROOT)/rtl/lint.vlt \
+	    -f $(CALO_FILELIST) || exit 1; \
+	done
 
 lint-slang:
 	$(SLANG) --top tattler_tcu -Weverything -Werror -f $(FILELIST)
+	for size in $(CALO_LINT_SIZES); do \
+	  echo "tattler_calo $$size"; \
+	  $(SLANG) --top tattler_calo -Weverything -Werror $$size -f $(CALO_FILELIST) || exit 1; \
+	done
 
 elab:
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c $(TT_ROOT)/syn/elab.tcl
+	TT_ELAB_TOP=tattler_tcu $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c $(TT_ROOT)/syn/elab.tcl
+	TT_ELAB_TOP=tattler_calo $(YOSYS) -q -l $(BUILD)/elab/yosys_calo.log -c $(TT_ROOT)/syn/elab.tcl
 
 # The test builds carry the coverage points, and every run that passes leaves its data for
 # make coverage in the same BUILD.

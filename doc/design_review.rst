@@ -183,3 +183,64 @@ R9 is covered by its fix, not by its estimate. The block at the reduced size (12
 ``make synth TT_SIZE=reduced`` on commit 9bda43b) is about twice the estimate in the failing case,
 which is why ``make pnr`` lays out the units one by one. All eight pass ("Synthesis and timing",
 sections "Unit runs at reduced size" and "Layout results").
+
+Tattler-CALO
+------------
+
+The plan of Tattler-CALO had the same treatment before its RTL was written. C1 to C5 are faults
+of that plan, and each fix is part of "Tattler-CALO interface specification".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The slot RAM write of a link is scheduled after its aligned read. A frame that arrives on
+       time at phase 6 of crossing n-1 waits for its write cycle, the read at phase 0 of n finds
+       a placeholder (counted missing, zero energy), and the frame is then written into the slot
+       already read and reappears 16 crossings later as crossing x+16 with the link valid.
+     - high
+     - The window check and the slot flag are applied at the write cycle, and the aligned read
+       takes the frame from the input register when that register holds the aligned crossing ID.
+     - ``phases`` (frames at every phase, steady and jittered, against the model)
+   * - C2
+     - Crossing j+256 writes its towers into slot 100 at stage L and its header only at stage O,
+       three crossings later. A request for E = 100 in between matches the old header and reads
+       the new towers, and ends OK. After reset, NOT_HELD rests on a header RAM never written.
+     - high
+     - The header is marked with the new E and not complete at stage L before the first column
+       write and completed at stage O, the ring watches its own writes from the header read on,
+       and the header RAM is cleared after reset.
+     - ``readout_age`` (every slot age from RING_DEPTH-10 to RING_DEPTH+4, requests right after
+       reset and for crossings still in the pipeline)
+   * - C3
+     - With one read slot per crossing a 36-beat record takes eight crossings, so a queue of
+       requests outlives the ring, and with Tattler-TCU's future window of 300 every request is
+       NOT_HELD.
+     - high
+     - Eight column RAMs with eight free cycles each, the whole record read within one crossing
+       into a record buffer, 256-bit beats, and the reach given exactly in the specification
+       with its consequence for the future window.
+     - ``readout_rate`` (one request per crossing sustained, with random and long backpressure,
+       and at the edge of the reach)
+   * - C4
+     - Lowering D from 6 to 2 at crossing s makes crossings s-4 to s-1 and s to s+3 due in the
+       same crossings on one link, so four crossings are lost while the plan promised a latency of
+       4+D for every frame.
+     - low
+     - A fall of n drops and counts the n oldest crossings, a rise of n inserts n crossings
+       without a frame, and every frame sent has the latency 4+D of the D in force when it
+       leaves.
+     - ``delay`` (D raised and lowered at swaps against the model, latency measured on every
+       frame)
+   * - C5
+     - The largest tower Et is computed but appears in no trigger word and no record.
+     - low
+     - The largest tower Et goes into word 0 beside the high-tower and total-Et flags. Its
+       position is dropped.
+     - ``smoke`` and ``random_energy`` (word 0 compared with the model in every crossing)

@@ -19,11 +19,15 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
-UNITS = ["tt_link_rx", "tt_class", "tt_prescale", "tt_token", "tt_cmd", "tt_history", "tt_lumi",
-         "tt_regs"]
 UNIT_PREFIX = {"tt_link_rx": "tt_link_", "tt_class": "tt_class", "tt_prescale": "tt_prescale",
                "tt_token": "tt_token", "tt_cmd": "tt_cmd", "tt_history": "tt_history",
-               "tt_lumi": "tt_lumi", "tt_regs": "tt_regs"}
+               "tt_lumi": "tt_lumi", "tt_regs": "tt_regs",
+               "tt_calo_link_rx": "tt_calo_link", "tt_calo_lut": "tt_calo_lut",
+               "tt_calo_cluster": "tt_calo_cluster", "tt_calo_jet": "tt_calo_jet",
+               "tt_calo_out": "tt_calo_out", "tt_calo_ring": "tt_calo_ring",
+               "tt_calo_regs": "tt_calo_regs"}
+BLOCK_UNITS = {"tcu": [u for u in UNIT_PREFIX if not u.startswith("tt_calo_")],
+               "calo": [u for u in UNIT_PREFIX if u.startswith("tt_calo_")]}
 
 # FIXED OPERATOR LIST, tried in this order on a drawn line
 OPERATORS = [
@@ -61,10 +65,10 @@ def unit_of(path):
     return None
 
 
-def candidates():
+def candidates(units):
     rows = []
     for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
-        if not name.endswith(".sv") or unit_of(name) is None:
+        if not name.endswith(".sv") or unit_of(name) not in units:
             continue
         path = os.path.join("rtl", name)
         in_assert = False
@@ -111,7 +115,7 @@ def draw(args):
     # Rows follow their text as lines move, and removed rows keep their ids in the resolutions.
     taken = {(row["file"], row["line"]) for row in rows}
     taken |= {(row["file"], row["old"]) for row in rows}
-    pool = [c for c in candidates()
+    pool = [c for c in candidates(BLOCK_UNITS[args.block])
             if (c[0], str(c[1])) not in taken and (c[0], c[4].strip()) not in taken]
     keyed = {f"{c[0]}:{c[1]}": c for c in pool}
     half = args.count // 2
@@ -150,17 +154,22 @@ def apply_mutant(lines, row):
 
 
 def test_patterns(row):
-    """Top-level and unit test patterns of a row. Unit patterns start with the unit's name."""
+    """Test patterns of a row by runner: Tattler-TCU top level, its unit tests, and Tattler-CALO.
+
+    Unit patterns start with the unit's name, and Tattler-CALO patterns with "calo:".
+    """
     patterns = [p.strip() for p in row["test"].split("+") if p.strip()]
+    calo = [p[len("calo:"):] for p in patterns if p.startswith("calo:")]
+    patterns = [p for p in patterns if not p.startswith("calo:")]
     unit = [p for p in patterns if p.split("/")[0] in ("token", "link")]
-    return [p for p in patterns if p not in unit], unit
+    return [p for p in patterns if p not in unit], unit, calo
 
 
 def run_order(rows):
     """Rows with the most simulators to build or tests to run first, so the last to end is short."""
     def cost(row):
-        top, unit = test_patterns(row)
-        return len(top) + 2 * len(unit) + sum(p.count("*") for p in top + unit)
+        top, unit, calo = test_patterns(row)
+        return len(top) + 2 * len(unit) + 2 * len(calo) + sum(p.count("*") for p in top + unit)
     return sorted(rows, key=cost, reverse=True)
 
 
@@ -221,7 +230,7 @@ def test_one(row, work, build):
         return row, "gone", "line no longer matches the table"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    top, unit = test_patterns(row)
+    top, unit, calo = test_patterns(row)
     commands = []
     if top:
         commands.append([sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build",
@@ -231,6 +240,10 @@ def test_one(row, work, build):
         commands.append([sys.executable, os.path.join(work, "dv", "unit", "run_unit.py"),
                          "--build", os.path.join(work, "build", "unit"), "--jobs", "2"] +
                         [arg for p in unit for arg in ("--only", p)])
+    if calo:
+        commands.append([sys.executable, os.path.join(work, "dv", "calo", "run_tests.py"),
+                         "--build", os.path.join(work, "build", "calo"), "--jobs", "2"] +
+                        [arg for p in calo for arg in ("--only", p)])
     log = ""
     counts = []
     for command in commands:
@@ -286,7 +299,9 @@ def prove(args):
         return 1
     with open(gate, "w") as handle:
         handle.writelines(lines)
-    base = [os.path.join(ROOT, "rtl", "tt_pkg.sv"), os.path.join(ROOT, "rtl", "tt_ram_sp.sv")]
+    package = "tt_calo_pkg.sv" if row["unit"].startswith("tt_calo_") else "tt_pkg.sv"
+    base = [os.path.join(ROOT, "rtl", name) for name in
+            (package, "tt_ram_sp.sv", "tt_phase_copy.sv", "tt_init_count.sv", "tt_link_crc.sv")]
     prefix = UNIT_PREFIX[row["unit"]]
     unit_files = sorted(os.path.join(ROOT, "rtl", n) for n in os.listdir(os.path.join(ROOT, "rtl"))
                         if n.startswith(prefix) and n.endswith(".sv"))
@@ -370,6 +385,7 @@ def main():
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--seed", default="tattler-tcu")
     d.add_argument("--test", default="default/random/1")
+    d.add_argument("--block", choices=sorted(BLOCK_UNITS), default="tcu")
     p = sub.add_parser("prove")
     p.add_argument("id")
     p.add_argument("--top", default="")
