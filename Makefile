@@ -89,6 +89,9 @@ model-selftest:
 	$(CC) -O2 -Wall -Wextra -std=c11 -I$(TT_ROOT)/sw/include $(TT_ROOT)/dv/model/tt_model.c \
 	  $(TT_ROOT)/dv/model/tt_model_selftest.c -o $(BUILD)/model/tt_model_selftest
 	$(BUILD)/model/tt_model_selftest
+	$(CC) -O2 -Wall -Wextra -std=c11 -I$(TT_ROOT)/sw/include $(TT_ROOT)/dv/calo/model/tt_calo_model.c \
+	  $(TT_ROOT)/dv/calo/model/tt_calo_model_selftest.c -o $(BUILD)/model/tt_calo_model_selftest
+	$(BUILD)/model/tt_calo_model_selftest
 
 # SYNTHESIS AND LAYOUT (outside CI)
 FLOW_HOME ?= /opt/orfs/flow

@@ -21,6 +21,10 @@ void tt_calo_model_init(int n_eta, int align_depth, int ring_depth, int hot_wind
    and carry phase -1. */
 void tt_calo_model_begin_crossing(void);
 
+/* Called after the other events of the cycle of the locking strobe, so that STATUS.locked reads
+   one from the next cycle on. */
+void tt_calo_model_lock(void);
+
 /* EVENTS OF THE CURRENT CYCLE, IN CYCLE ORDER, EACH WITH THE PHASE OF ITS CYCLE */
 void tt_calo_model_bad_strobe(int phase);
 void tt_calo_model_frame(int phase, int link, const svBitVecVal *frame156);
