@@ -5,6 +5,8 @@ ${TT_ROOT}/rtl/tt_phase_copy.sv
 ${TT_ROOT}/rtl/tt_init_count.sv
 ${TT_ROOT}/rtl/tt_link_crc.sv
 ${TT_ROOT}/rtl/tt_calo_regs.sv
+${TT_ROOT}/rtl/tt_calo_link_check.sv
+${TT_ROOT}/rtl/tt_calo_link_csr.sv
 ${TT_ROOT}/rtl/tt_calo_link_rx.sv
 ${TT_ROOT}/rtl/tt_calo_lut.sv
 ${TT_ROOT}/rtl/tt_calo_cluster.sv
