@@ -157,7 +157,7 @@ A good frame presented in crossing ``c`` with crossing ID ``x`` is handled in th
 
 1. When the link already presented a good frame in crossing ``c``, the frame is a slip and is
    discarded. Nothing else happens to it.
-2. Its arrival offset ``L(c) - x`` (modulo 4096) is compared with the link's tracked offset. When
+2. Its arrival offset ``A(c) - x`` (modulo 4096) is compared with the link's tracked offset. When
    the link has a tracked offset and the two differ, the frame counts a slip. The offset then
    becomes the tracked one.
 3. With the distance ``d = (x - A(c)) mod 4096``, the window of unread IDs is

@@ -205,8 +205,10 @@ of that plan, and each fix is part of "Tattler-CALO interface specification".
        a placeholder (counted missing, zero energy), and the frame is then written into the slot
        already read and reappears 16 crossings later as crossing x+16 with the link valid.
      - high
-     - The window check and the slot flag are applied at the write cycle, and the aligned read
-       takes the frame from the input register when that register holds the aligned crossing ID.
+     - Every frame presented in crossing c is written into its slot RAM in phases 0 to 3 of
+       crossing c+1, before the aligned reads of phases 4 to 7, and its window check and slot
+       flag are decided for its arrival crossing. The aligned read therefore always finds an
+       on-time frame in the RAM, and the plan's read from the input register is not needed.
      - ``phases`` (frames at every phase, steady and jittered, against the model)
    * - C2
      - Crossing j+256 writes its towers into slot 100 at stage L and its header only at stage O,

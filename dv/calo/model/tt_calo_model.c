@@ -607,7 +607,7 @@ void tt_calo_model_frame(int phase, int link, const svBitVecVal *frame156) {
 
   /* offset */
   int xid = (int)get_bits(frame156, TT_CALO_IN_XID_LSB, 12);
-  int offset = (x->local - xid) & 0xFFF;
+  int offset = (x->aligned - xid) & 0xFFF;
   int slipped = 0;
   if (m.offset_valid[link] && m.offset[link] != offset) {
     count(&m.live.slips[link], q, TT_CALO_IRQ_SLIP_BIT);
