@@ -8,6 +8,7 @@ ${TT_ROOT}/rtl/tt_calo_regs.sv
 ${TT_ROOT}/rtl/tt_calo_link_check.sv
 ${TT_ROOT}/rtl/tt_calo_link_csr.sv
 ${TT_ROOT}/rtl/tt_calo_link_rx.sv
+${TT_ROOT}/rtl/tt_calo_lut_lane.sv
 ${TT_ROOT}/rtl/tt_calo_lut.sv
 ${TT_ROOT}/rtl/tt_calo_cluster.sv
 ${TT_ROOT}/rtl/tt_calo_jet.sv
