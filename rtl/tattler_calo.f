@@ -13,5 +13,7 @@ ${TT_ROOT}/rtl/tt_calo_lut.sv
 ${TT_ROOT}/rtl/tt_calo_cluster.sv
 ${TT_ROOT}/rtl/tt_calo_jet.sv
 ${TT_ROOT}/rtl/tt_calo_out.sv
+${TT_ROOT}/rtl/tt_calo_ring_req.sv
+${TT_ROOT}/rtl/tt_calo_ring_send.sv
 ${TT_ROOT}/rtl/tt_calo_ring.sv
 ${TT_ROOT}/rtl/tattler_calo.sv
