@@ -31,7 +31,6 @@ package tt_calo_pkg;
   localparam int unsigned N_LANES = 2 * N_ETA;  // lane 2r+(c/8)
   localparam int unsigned LANE_TOWERS = 8;
   localparam int unsigned COLUMN_BITS = N_LANES * TOWER_BITS;  // one look-up cycle
-  localparam int unsigned MAX_COLUMN_BITS = 2 * MAX_ETA * TOWER_BITS;
   localparam int unsigned N_COLUMNS = 8;  // look-up cycles per crossing
   localparam int unsigned COLUMN_INDEX_BITS = 3;
 
