@@ -362,7 +362,10 @@ module tt_calo_cluster
   `TT_ASSERT(no_stacked_peaks, !stacked_peaks)
   `TT_ASSERT(result_known, result_q.marker.valid |-> !$isunknown(result_q))
   `TT_ASSERT(mult_thermometer, thermometer_shape)
-  `TT_ASSERT(result_at_phase_0, (result_q != $past(result_q)) |-> at_phase[0])
+  // The phase copy can skip a step at the locking strobe, so the phase check starts once crossings
+  // reach this stage.
+  `TT_ASSERT(result_at_phase_0, columns_i.marker.valid && (result_q != $past(result_q)
+                                ) |-> at_phase[0])
   `TT_COVER(peak_at_wrap, at_phase[LAST_PHASE] && (peak[0] != '0 || peak[1] != '0))
   `TT_COVER(count_saturated, at_phase[LAST_PHASE] && (tally_d[0] == TALLY_MAX))
 

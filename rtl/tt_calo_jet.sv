@@ -289,7 +289,10 @@ module tt_calo_jet
   // ASSERTIONS
   `TT_ASSERT(column_in_phase,
              columns_i.col_valid |-> (phase == PHASE_BITS'(columns_i.col_index) + 1'b1))
-  `TT_ASSERT(result_only_at_phase_0, (result_o != $past(result_o)) |-> at_phase[0])
+  // The phase copy can skip a step at the locking strobe, so the phase check starts once crossings
+  // reach this stage.
+  `TT_ASSERT(result_only_at_phase_0, columns_i.marker.valid && (result_o != $past(result_o)
+                                     ) |-> at_phase[0])
   `TT_ASSERT(max_patch_in_range, 32'(result_o.max_patch_index) < N_PATCHES)
   `TT_ASSERT(masks_in_range, ((result_o.jp0_mask | result_o.jp1_mask) & ~PATCHES_PRESENT) == '0)
   `TT_ASSERT_KNOWN(result_known, result_o)

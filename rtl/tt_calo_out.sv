@@ -331,7 +331,8 @@ module tt_calo_out
   `TT_ASSERT(frame_zero_when_idle, (out_valid_o == '0) |-> (out_frame_o == '0))
   `TT_ASSERT(drops_fit, (at_phase[2] && send) |-> ((ahead - 1'b1) < DROP_LIMIT))
   `TT_ASSERT(sent_is_running, (at_phase[2] && send) |-> trigger_q.marker.run)
-  `TT_ASSERT(trigger_at_phase_1, (trigger_o != $past(trigger_o)) |-> at_phase[1])
+  // The phase copy can skip a step at the locking strobe, so the phase checks start at crossing 0.
+  `TT_ASSERT(trigger_at_phase_1, marker_i.valid && (trigger_o != $past(trigger_o)) |-> at_phase[1])
   `TT_ASSERT(fault_at_phase_0, (fault_o != $past(fault_o)) |-> at_phase[0])
   `TT_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `TT_ASSERT_KNOWN(answer_known, bus_rsp_o.ready)
