@@ -16,7 +16,7 @@ TEST_JOBS ?=
 FORMAL_JOBS ?= 3
 CI_JOBS ?=
 
-.PHONY: all lint lint-verilator lint-slang elab test test-top test-unit model-selftest mutants coverage formal ci help
+.PHONY: all lint lint-verilator lint-slang elab test test-top test-unit test-calo model-selftest mutants coverage formal ci help
 
 all: lint elab test
 
@@ -61,10 +61,15 @@ test:
 	  $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) || status=1; \
 	$(PYTHON) $(TT_ROOT)/dv/run_tests.py --build $(BUILD) --coverage \
 	  $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) || status=1; \
+	$(PYTHON) $(TT_ROOT)/dv/calo/run_tests.py --build $(BUILD)/calo --coverage \
+	  $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) || status=1; \
 	exit $$status
 
 test-top:
 	$(PYTHON) $(TT_ROOT)/dv/run_tests.py --build $(BUILD)
+
+test-calo:
+	$(PYTHON) $(TT_ROOT)/dv/calo/run_tests.py --build $(BUILD)/calo
 
 test-unit:
 	$(PYTHON) $(TT_ROOT)/dv/unit/run_unit.py --build $(BUILD)/unit
@@ -74,7 +79,10 @@ mutants:
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 coverage:
-	$(PYTHON) $(TT_ROOT)/scripts/coverage.py --build $(BUILD)
+	status=0; \
+	$(PYTHON) $(TT_ROOT)/scripts/coverage.py --build $(BUILD) || status=1; \
+	$(PYTHON) $(TT_ROOT)/scripts/coverage.py --build $(BUILD) --block calo || status=1; \
+	exit $$status
 
 formal:
 	$(PYTHON) $(TT_ROOT)/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)

@@ -334,6 +334,9 @@ module tt_calo_out
   // The phase copy can skip a step at the locking strobe, so the phase checks start at crossing 0.
   `TT_ASSERT(trigger_at_phase_1, marker_i.valid && (trigger_o != $past(trigger_o)) |-> at_phase[1])
   `TT_ASSERT(fault_at_phase_0, (fault_o != $past(fault_o)) |-> at_phase[0])
+  `TT_COVER(crossings_dropped, drop_q != '0)
+  `TT_COVER(running_crossing_held_back,
+            at_phase[2] && due_valid_q && line_run_q[due_q[SLOT_BITS-1:0]] && !send)
   `TT_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `TT_ASSERT_KNOWN(answer_known, bus_rsp_o.ready)
 

@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
 import argparse
+import importlib.util
+import inspect
 import os
 import re
 import shutil
@@ -10,11 +12,35 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 RTL = ROOT / "rtl"
-LISTS = ROOT / "dv" / "coverage"
 sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "unit"))
 import run_tests  # noqa: E402
 import run_unit  # noqa: E402
+
+
+def load_runner(path, name):
+    spec = importlib.util.spec_from_file_location(name, path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+# BLOCKS
+# Each block has its own test runners, input lists and results folder. The shared RTL modules
+# count in both.
+BLOCKS = {
+    "tcu": {"lists": ROOT / "dv" / "coverage", "results": "cov",
+            "runners": [("tb/", run_tests, "tb"), ("unit/", run_unit, "unit")],
+            "known": run_tests,
+            "sources": ["rtl/*.sv", "rtl/*.svh", "rtl/*.f", "dv/tb/*", "dv/model/*.[ch]",
+                        "dv/unit/*/*.sv*", "formal/*_sva.sv"]},
+    "calo": {"lists": ROOT / "dv" / "calo" / "coverage", "results": "calo/cov",
+             "runners": [("calo/", "dv/calo/run_tests.py", "calo/calo_tb")],
+             "known": "dv/calo/run_tests.py",
+             "sources": ["rtl/*.sv", "rtl/*.svh", "rtl/*.f", "dv/calo/tb/*",
+                         "dv/calo/model/*.[ch]", "formal/*_sva.sv"]},
+}
+LISTS = BLOCKS["tcu"]["lists"]
 
 TARGETS = {"line": 90.0, "branch": 90.0}
 
@@ -23,28 +49,28 @@ TARGETS = {"line": 90.0, "branch": 90.0}
 BRANCH_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 
-# The simulators of make test are built from these, so data from an older simulator is stale.
-# Python caches are left out, because this script writes them when it imports the runners.
-SOURCES = ["rtl/*.sv", "rtl/*.svh", "rtl/*.f", "dv/tb/*", "dv/model/*.[ch]", "dv/unit/*/*.sv*",
-           "formal/*_sva.sv"]
-
-
 # TEST DATA
-def expected(build):
+# The simulators of make test are built from the block's sources, so data from an older
+# simulator is stale. Python caches are left out, because this script writes them when it
+# imports the runners.
+def expected(block, build):
     """Every test of make test with its simulator, data file and failure file."""
-    tests = [("tb/" + test[0], run_tests.coverage_files(test, build / "tb"))
-             for test in run_tests.test_list(False, [])]
-    tests += [("unit/" + test[0], run_unit.coverage_files(test, build / "unit"))
-              for test in run_unit.test_list([])]
+    tests = []
+    for prefix, runner, folder in block["runners"]:
+        takes_long = len(inspect.signature(runner.test_list).parameters) == 2
+        cases = runner.test_list(False, []) if takes_long else runner.test_list([])
+        tests += [(prefix + test[0], runner.coverage_files(test, build / folder))
+                  for test in cases]
     return tests
 
 
-def collect(build, errors):
+def collect(block, build, errors):
     """Data files of the tests that passed in make test on the present simulators."""
-    sources = [path for pattern in SOURCES for path in ROOT.glob(pattern) if path.is_file()]
+    sources = [path for pattern in block["sources"] for path in ROOT.glob(pattern)
+               if path.is_file()]
     newest = max(sources, key=lambda path: path.stat().st_mtime)
-    known = run_tests.read_known_issues()
-    tests = expected(build)
+    known = block["known"].read_known_issues()
+    tests = expected(block, build)
     files, stale_simulators, known_failures = [], set(), 0
     for test_id, (simulator, data, failed) in tests:
         built = simulator.stat().st_mtime if simulator.exists() else None
@@ -54,7 +80,9 @@ def collect(build, errors):
             files.append(data)
         elif failed.exists() and failed.stat().st_mtime >= built:
             reason = failed.read_text(errors="replace").strip()
-            listed = test_id.startswith("tb/") and run_tests.known_reason(known, test_id[3:])
+            top = block["runners"][0][0]
+            listed = test_id.startswith(top) and \
+                block["known"].known_reason(known, test_id[len(top):])
             if listed:
                 print(f"KNOWN {test_id}: failed in make test, not counted: {reason}")
                 known_failures += 1
@@ -169,9 +197,17 @@ def main():
     parser = argparse.ArgumentParser(description="Measure line, branch and cover-point coverage.")
     parser.add_argument("--build", default=str(ROOT / "build"),
                         help="build folder of make test, whose cov folder takes the results")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="tcu")
     args = parser.parse_args()
+    global LISTS
+    block = BLOCKS[args.block]
+    if isinstance(block["known"], str):
+        runner = load_runner(ROOT / block["known"], "calo_run_tests")
+        block["known"] = runner
+        block["runners"] = [(prefix, runner, folder) for prefix, _, folder in block["runners"]]
+    LISTS = block["lists"]
     build = Path(args.build).resolve()
-    root = build / "cov"
+    root = build / block["results"]
     root.mkdir(parents=True, exist_ok=True)
     errors = []
     known = dict(e[1:] for e in read_list("known_shortfalls.txt", r"(\S+):\s*(\S.*)$", errors))
@@ -181,7 +217,7 @@ def main():
     # TEST DATA
     # make test leaves the data of every test that passed. A test that failed as a listed known
     # issue is left out, and every other test without fresh data is an error.
-    files = collect(build, errors)
+    files = collect(block, build, errors)
     if files:
         merged, failure = merge(files, root)
     else:
