@@ -74,8 +74,8 @@ Clock, crossings and phases
 A crossing is nine cycles. The first ``bc_strobe_i`` after reset locks the phase counter. The
 cycle of that strobe is not part of any crossing. Crossing 0 starts nine cycles later, and every
 crossing's first cycle (phase 0) coincides with the expected strobe. From then on the counter
-flywheels. A strobe in any other phase is counted as a timing fault and ignored, and a missing
-strobe changes nothing.
+flywheels. A strobe in any other phase is a timing fault and is ignored, and a missing strobe
+changes nothing. Timing faults are counted from crossing 256 on, as every other event is.
 
 We number port crossings from 0 after reset with the crossing number ``q``, which counts on
 without wrapping here. ``XNUM`` shows its low 32 bits, and request registers are compared with
@@ -202,7 +202,8 @@ phase-1 cycle.
 * A read returns the entry in bits 7:0 and zero elsewhere.
 * Every access that is not refused steps the raw-value field of ``TABLE_ADDR`` by one, wrapping
   from 255 to 0 within the tower. A tower index at or beyond ``16 N_ETA`` reads zero and ignores
-  writes, without error.
+  writes. Such an access waits for a software slot like any other and is never refused after the
+  start-up interval.
 
 Software therefore masks a tower, swaps, reloads its table, unmasks and swaps again, so no
 crossing uses a half-written table and no second bank is needed. ``STATUS.started`` reads zero
@@ -228,8 +229,8 @@ At the end of a window, with ``w`` its last crossing and ``n`` the count:
   phase-0 cycle of port crossing ``w+2``, so it is masked from aligned crossing ``w+1`` on.
 
 An automatic mask stays until software clears it with a write of one. The clear takes effect in
-the cycle after the write completes. When a clear and a window end fall in one cycle, the bits set
-by the window end stay set. The hot monitor of a masked tower counts its calibrated Et of zero.
+the cycle after the write completes. When that cycle is the phase-0 cycle in which a window end
+sets bits, the bits it sets stay set. The hot monitor of a masked tower counts its calibrated Et of zero.
 
 The link-status word of aligned crossing ``m`` has bit ``r`` set when link ``r`` is invalid in
 ``m`` or all 16 of its towers are masked for ``m``.
@@ -347,16 +348,17 @@ of that cycle. Requests are answered strictly in the order of acceptance, one re
 A record is one header beat, followed by eight tower beats when its status is OK. ``tlast`` is
 high on its last beat. Once ``m_axis_rec_tvalid_o`` is high it stays high, with data and ``tlast``
 unchanged, until the beat is transferred. Output backpressure holds the records and, through the
-two-record limit, the requests behind them, and never stalls the pipeline. While
-``m_axis_rec_tready_i`` stays high, the last beat of a record read in crossing ``q`` is transferred
-before the end of crossing ``q+1``, so the ring answers one request per crossing.
+two-record limit, the requests behind them, and never stalls the pipeline. When
+``m_axis_rec_tready_i`` is high from phase 0 of crossing ``q`` on, the last beat of a record read
+in crossing ``q`` is transferred before the end of crossing ``q+1``, so the ring answers one
+request per crossing.
 
 ===========  ==========================================================================
 Header bits  Field
 ===========  ==========================================================================
 15:0         event address of the request
 23:16        tag of the request
-35:24        crossing ID (OK), zero (NOT_HELD)
+35:24        aligned crossing ID (OK), zero (NOT_HELD)
 39:36        status, 0 OK, 1 NOT_HELD
 63:48        link-status word (OK), zero (NOT_HELD)
 191:64       trigger word ``w`` in bits ``64+16w+15`` to ``64+16w`` (OK), zero (NOT_HELD)
@@ -405,8 +407,8 @@ previous configuration swap. A swap due earlier stays pending and is raised at t
 the phase-0 cycle of the raise crossing ``s`` the shadow values become the active configuration
 of aligned crossings ``s`` and later in every unit. The shadow values are those of the writes
 completed in crossings before ``s``. Shadow writes never wait. ``SNAP_AT`` works the same way,
-with its own spacing of eight crossings. ``PTR_RESET_AT`` and ``XID_LOAD_AT`` have no spacing, and
-use the value of the last write to ``EVT_RESET_VALUE`` or ``XID_LOAD_VALUE`` completed in a
+with its own spacing of eight crossings. ``PTR_RESET_AT`` and ``XID_LOAD_AT`` follow the same
+distance and late rules but have no spacing, and use the value of the last write to ``EVT_RESET_VALUE`` or ``XID_LOAD_VALUE`` completed in a
 crossing before their raise. The request registers, ``EVT_RESET_VALUE``, ``XID_LOAD_VALUE``,
 ``TABLE_ADDR`` and ``IRQ_ENABLE`` are not shadowed.
 
@@ -514,8 +516,10 @@ refused access (unmapped, misaligned, partial          2        nothing
 ``pstrb_i``, read-only register)
 page 0                                                 3        nothing
 pages 1 to 4 other than ``TABLE_DATA``                 4        the unit's answer
-``TABLE_DATA``                                         14       the lane's software slot
+``TABLE_DATA``, taken or refused                       14       the lane's software slot
 =====================================================  =======  ===================================
+
+A refused read returns zero.
 
 Errors
 ------
