@@ -293,3 +293,183 @@ Known limits
 * The RAM macros are the fakeram timing models of the platform (clock to output 218 ps, hold time
   50 ps), not the views of a compiled memory.
 * ``make gate`` runs without delays, so it checks function and reset, not timing.
+
+Tattler-CALO
+------------
+
+Tattler-CALO, the calorimeter clustering and jet trigger, is synthesized with the flow, constraints
+and settings of Tattler-TCU: the same clock, port budgets, corners (setup at WC, hold at BC), RAM
+macro kinds and ``syn/sta.tcl`` timing. ``make synth SYNTH_TOP=tattler_calo`` selects it.
+``syn/config.mk`` gives a top named ``tattler_calo`` or ``tt_calo_*`` the file list
+``rtl/tattler_calo.f`` and the build macros of ``tt_calo_pkg``, and leaves every setting of
+Tattler-TCU as it was.
+
+The seven units are kept under the instance-path names that Slang gives them
+(``tt_calo_lut$tattler_calo.u_lut``), so that ``syn/sta.tcl`` reports the worst paths into each
+unit and ``syn/report_synth.py`` splits the cells by unit, as for Tattler-TCU. The top level has no
+cells of its own.
+
+Sizes
+~~~~~
+
+=========  =========  ===============  ==============  ===================
+Size       ``N_ETA``  ``ALIGN_DEPTH``  ``RING_DEPTH``  ``HOT_WINDOW_LOG2``
+=========  =========  ===============  ==============  ===================
+default    16         16               256             16
+reduced    8          4                64              16
+=========  =========  ===============  ==============  ===================
+
+The reduced size takes the smallest ``N_ETA``, ``ALIGN_DEPTH`` and ``RING_DEPTH`` of
+"Tattler-CALO interface specification", section "Parameters". It keeps the default hot-tower
+window, because the window sets the width of the hot monitor counters in ``tt_calo_lut`` and we
+want the cell counts of the widest counters. A unit layout may have at most 40,000 standard cells,
+and the reduced size decides whether a unit meets that limit.
+
+RAM macros
+~~~~~~~~~~
+
+Every array of Tattler-CALO that is placed in macros goes through ``tt_ram_sp``, and the kind
+follows from the depth as for Tattler-TCU.
+
+===================  ============================================  =======================  =======================
+Unit                 Arrays                                        Reduced                  Default
+===================  ============================================  =======================  =======================
+``tt_calo_link_rx``  slot RAM of four links, 140 bits              2 ``fakeram7_64x256``    4 ``fakeram7_64x256``
+``tt_calo_lut``      lane table of 2,048 words of 8 bits per lane  16 ``fakeram7_2048x39``  32 ``fakeram7_2048x39``
+``tt_calo_out``      delay line of 32 words of 140 bits            1 ``fakeram7_64x256``    1 ``fakeram7_64x256``
+``tt_calo_ring``     header RAM (173 bits) and eight column RAMs   9 ``fakeram7_64x256``    35 ``fakeram_256x64``
+                     (``16 N_ETA`` bits), ``RING_DEPTH`` words
+                     each
+===================  ============================================  =======================  =======================
+
+A lane table uses 8 of the 39 bits of its ``fakeram7_2048x39``, the only kind of the three that
+holds 2,048 words. At the reduced size the 16 tables take 53,662 µm² (3,353.9 µm² each in the
+macro's Liberty view) of the 56,342 µm² that ``make synth SYNTH_TOP=tattler_calo TT_SIZE=reduced``
+gives for ``tt_calo_lut``.
+
+Results at the reduced size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cells and worst slacks of each unit from ``make synth SYNTH_TOP=tattler_calo TT_SIZE=reduced`` on
+the RTL of commit ae05e96, before placement and with an ideal clock. The columns are those of the
+Tattler-TCU tables. Setup is the worst path into the unit at WC, ports included, register to
+register the worst path between registers and macros, and hold the worst path into the unit at BC.
+
+===================  ==============  ==========  =============  ====================  ============
+Unit                 Standard cells  RAM macros  Setup WC (ps)  Register to register  Hold BC (ps)
+                                                                WC (ps)
+===================  ==============  ==========  =============  ====================  ============
+``tt_calo_cluster``  15,149          0           885.0          885.0                 17.4
+``tt_calo_jet``      4,929           0           1,333.5        1,333.5               10.8
+``tt_calo_link_rx``  30,752          2           258.5          1,229.1               8.2
+``tt_calo_lut``      18,072          16          1,508.9        1,508.9               15.4
+``tt_calo_out``      4,615           1           1,708.5        1,708.5               -17.0
+``tt_calo_regs``     7,159           0           1,160.2        1,647.8               17.1
+``tt_calo_ring``     16,590          9           1,556.9        1,959.2               -1.8
+top level            0               0
+total                97,266          28
+===================  ==============  ==========  =============  ====================  ============
+
+Every unit is below 40,000 standard cells, and ``tt_calo_link_rx`` is the largest at 30,752. The 28
+macros are 16 ``fakeram7_2048x39`` and 12 ``fakeram7_64x256``. The worst setup slack of the design
+is 258.5 ps at WC, and hold fails at 122 endpoints (worst -17.0 ps, total -2,026.6 ps) before any
+hold repair. The timing report also counts 10,177 max slew and 23 max capacitance violations,
+because synthesis does not buffer the large fanouts.
+
+Results at the default size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same figures from ``make synth SYNTH_TOP=tattler_calo`` (``TT_SIZE=default``) on the RTL of
+commit ae05e96.
+
+===================  ==============  ==========  =============  ====================  ============
+Unit                 Standard cells  RAM macros  Setup WC (ps)  Register to register  Hold BC (ps)
+                                                                WC (ps)
+===================  ==============  ==========  =============  ====================  ============
+``tt_calo_cluster``  30,031          0           564.5          564.5                 16.3
+``tt_calo_jet``      10,072          0           1,378.0        1,378.0               10.8
+``tt_calo_link_rx``  63,553          4           139.1          766.5                 8.3
+``tt_calo_lut``      33,920          32          884.4          884.4                 15.4
+``tt_calo_out``      4,520           1           1,626.8        1,626.8               -17.0
+``tt_calo_regs``     7,555           0           1,142.3        1,537.3               17.2
+``tt_calo_ring``     26,959          35          1,537.4        1,573.2               2.7
+top level            0               0
+total                176,610         72
+===================  ==============  ==========  =============  ====================  ============
+
+The 72 macros are 32 ``fakeram7_2048x39``, 35 ``fakeram_256x64`` and 5 ``fakeram7_64x256``. The
+worst setup slack of the design is 139.1 ps at WC, and hold fails at 121 endpoints (worst -17.0 ps,
+total -2,024.8 ps) before any hold repair. The timing report counts 16,856 max slew and 24 max
+capacitance violations. ``tt_calo_link_rx`` has 63,553 standard cells at this size, above the
+layout limit, which is judged at the reduced size.
+
+Worst paths
+~~~~~~~~~~~
+
+Worst setup path into each unit at WC at the reduced size, from ``synth_sta_units.txt`` of the
+same run. The paths of ``tt_calo_cluster`` and ``tt_calo_jet`` start at a lane table of
+``tt_calo_lut``, whose read data reaches them through the tower mask without a register, and the
+path of ``tt_calo_out`` starts at the marker register of ``tt_calo_regs``.
+
+===================  ==========================================  =========================================  ==========  ==========================================================
+Unit                 Start                                       End                                        Slack (ps)  Logic
+===================  ==========================================  =========================================  ==========  ==========================================================
+``tt_calo_link_rx``  ``link_frame_i[149]``                       ``g_link[0].u_check.buffer_index_q[2]``    258.5       800 ps input budget, 24 XOR and XNOR gates of the frame
+                                                                                                                        CRC, the CRC compare and the load enable of the input buffer
+``tt_calo_cluster``  lane table macro of ``u_lut`` lane 7        ``column_top_q[1]``                        885.0       table read data, the tower mask, then the largest-tower
+                                                                                                                        tree over the 16 lanes of the column
+``tt_calo_regs``     ``bc_strobe_i``                             ``timing_count_q[31]``                     1,160.2     carry of the 32-bit timing counter
+``tt_calo_jet``      lane table macro of ``u_lut`` lane 8        ``strip_q[28]``                            1,333.5     table read data, the tower mask and the strip adder
+``tt_calo_lut``      lane table macro of lane 9                  ``g_lane[9].u_lane.count_q[114]``          1,508.9     table read data, the tower mask, the hot threshold compare
+                                                                                                                        and the hot counter enable
+``tt_calo_ring``     ``s_axis_req_tvalid_i``                     ``u_req.entries_q[6][0]``                  1,556.9     800 ps input budget and the request FIFO write enable
+``tt_calo_out``      ``u_regs`` marker register (``marker_o``)   ``sent_q[31]``                             1,708.5     carry of the 32-bit sent-frame counter
+===================  ==========================================  =========================================  ==========  ==========================================================
+
+At the default size three units have a different worst path:
+
+* ``tt_calo_link_rx`` keeps the frame CRC path, from ``link_frame_i[1558]`` to
+  ``g_link[9].u_check.buffer_data_q[275]`` with 139.1 ps. The CRC and compare take 24 XOR and
+  XNOR gates again, and the load enable of the input buffer then fans out to its data bits. This is
+  the tightest path of the block. The RTL checks the CRC in the arrival cycle on purpose, so that
+  the events of a frame presented at phase 8 reach the fault register of its own crossing.
+* ``tt_calo_lut`` goes from the phase register ``u_phase.at_phase_o[8]`` to the ``we_in`` pin of
+  the lane table of lane 0, with 884.4 ps. Every lane computes the same write enable (reset
+  initialization or a table write in the software slot), so synthesis shares one inverter between
+  the 32 lane tables. It drives 160 fF with a slew of 2,259 ps and a delay of 1,035 ps. The layout
+  flow's design repair is expected to buffer this net, which is not measured here.
+* ``tt_calo_ring`` goes from ``m_axis_rec_tready_i`` to ``u_send.m_axis_rec_tdata_o[192]``, with
+  1,537.4 ps. The ready input takes the 800 ps input budget and then loads the 256-bit record
+  output register through a chain of five buffers.
+
+Hold failures before repair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Hold fails in ``tt_calo_out`` and, at the reduced size, in ``tt_calo_ring``. No port and no other
+unit has a negative hold slack. The worst path of each ends on a RAM macro pin, whose hold time is
+50 ps, one gate from a register, and with the ideal clock the clock-to-output of the register and
+the gate do not cover it at BC. Tattler-TCU fails hold in the same way before repair, and its unit
+layouts pad these paths after clock-tree synthesis and after global route (section "Clock tree and
+hold repair"). No layout of a Tattler-CALO unit has been run, so that repair is not yet shown to
+close them.
+
+* ``tt_calo_out``, -17.0 ps at both sizes: from ``u_out/trigger_o[64]`` through one inverter to
+  ``wd_in[64]`` of the delay-line macro ``u_line``. The delay line is written in phase 1 straight
+  from the trigger-word register (``line_wdata`` is ``trigger_q`` without logic), so the flop's
+  output inverter is the only cell on the path. The ten worst hold paths of ``synth_sta_hold.txt``
+  end on ``wd_in`` of ``u_line`` at both sizes.
+* ``tt_calo_ring``, -1.8 ps at the reduced size: from the phase register
+  ``u_ring/u_phase.at_phase_o[3]`` through one ``OAI21x1`` to ``ce_in`` of the column RAM of
+  column 1. The chip enable of a column RAM is its write phase or read phase, decoded from the
+  one-hot phase copy in one gate. At the default size the column RAMs are ``fakeram_256x64``, and
+  the worst hold path of the unit runs into the header RAM with 2.7 ps.
+
+Not run
+~~~~~~~
+
+* No layout of a Tattler-CALO unit has been run (``make pnr`` lists the units of Tattler-TCU only),
+  so no figure after placement, clock-tree synthesis or routing exists, and the cell counts above
+  leave out the buffers of the repairs.
+* No unit of Tattler-CALO has been synthesized as its own top.
+* ``make gate`` covers the netlist of Tattler-TCU only. No gate-level simulation of Tattler-CALO
+  exists.

@@ -3,16 +3,35 @@ export DESIGN_NAME ?= tattler_tcu
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 export TT_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-TT_RTL_FILES := $(shell sed -e 's|$${TT_ROOT}|$(TT_ROOT)|' -e '/^+incdir/d' $(TT_ROOT)/rtl/tattler_tcu.f)
 TT_MACRO_MODELS := $(wildcard $(TT_ROOT)/dv/macros/*.sv)
 TT_UNITS = tt_regs tt_link_rx tt_class tt_prescale tt_cmd tt_token tt_history tt_lumi
+TT_CALO_UNITS = tt_calo_regs tt_calo_link_rx tt_calo_lut tt_calo_cluster tt_calo_jet tt_calo_out \
+  tt_calo_ring
+
+# BLOCK
+# Tattler-CALO and its units take their own file list and build macros.
+ifneq ($(filter tattler_calo tt_calo_%,$(DESIGN_NAME)),)
+TT_BLOCK = tattler_calo
+else
+TT_BLOCK = tattler_tcu
+endif
+TT_RTL_FILES := $(shell sed -e 's|$${TT_ROOT}|$(TT_ROOT)|' -e '/^+incdir/d' \
+  $(TT_ROOT)/rtl/$(TT_BLOCK).f)
 
 # BUILD SIZE
 # TT_SIZE=reduced builds the smallest sizes of the interface specification, in its own
 # FLOW_VARIANT folder so it never overwrites the default build.
 TT_SIZE ?= default
+# Tattler-CALO keeps its default hot-tower window of 2^16 crossings at the reduced size. The window
+# sets the width of the hot monitor counters in tt_calo_lut, so the cell counts are those of the
+# widest counters.
 ifeq ($(TT_SIZE),reduced)
+ifeq ($(TT_BLOCK),tattler_calo)
+TT_SIZE_DEFINES = -D TT_CALO_N_ETA=8 -D TT_CALO_ALIGN_DEPTH=4 -D TT_CALO_RING_DEPTH=64 \
+  -D TT_CALO_HOT_WINDOW_LOG2=16
+else
 TT_SIZE_DEFINES = -D TT_N_CHANNELS=4 -D TT_N_CLASSES=16 -D TT_N_TOKENS=256 -D TT_ALIGN_DEPTH=4
+endif
 export FLOW_VARIANT = reduced
 else ifneq ($(TT_SIZE),default)
 $(error TT_SIZE must be default or reduced)
@@ -31,6 +50,10 @@ export ADDER_MAP_FILE :=
 # Slang names each module after its instance path, so the units are kept by those names.
 ifeq ($(DESIGN_NAME),tattler_tcu)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(TT_UNITS),$(unit)$$tattler_tcu.u_$(patsubst tt_%,%,$(unit)))
+endif
+ifeq ($(DESIGN_NAME),tattler_calo)
+export SYNTH_KEEP_MODULES = $(foreach unit,$(TT_CALO_UNITS),\
+  $(unit)$$tattler_calo.u_$(patsubst tt_calo_%,%,$(unit)))
 endif
 
 # RAM MACROS

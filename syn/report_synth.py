@@ -7,7 +7,7 @@ from pathlib import Path
 
 from flow_reports import NUMBER, PLATFORM, ReportError, read_report, require
 
-TOP = "tattler_tcu"
+TOPS = ("tattler_tcu", "tattler_calo")  # blocks, split into their units
 MACRO_PREFIX = "fakeram"
 VARIANTS = {"default": "base", "reduced": "reduced"}  # TT_SIZE to FLOW_VARIANT
 STAT_FILE = "synth_stat.txt"
@@ -64,9 +64,9 @@ def flatten(modules, name):
 def unit_cells(modules, totals, design):
     """Standard cells and macros of each unit, with the top level's own cells apart."""
     parts = {design: flatten(modules, design)}
-    if design == TOP:
-        parts = {sub: flatten(modules, sub) for sub in modules[TOP]["submodules"]}
-        parts["top level"] = modules[TOP]["cells"]
+    if design in TOPS:
+        parts = {sub: flatten(modules, sub) for sub in modules[design]["submodules"]}
+        parts["top level"] = modules[design]["cells"]
     units = {}
     for module, cells in parts.items():
         if module != "top level" and sum(cells.values()) != totals.get(module):
@@ -107,7 +107,7 @@ def worst_path(text, where):
 def main():
     parser = argparse.ArgumentParser(description="Summarize the synthesis reports of the flow.")
     parser.add_argument("work_home", type=Path, help="WORK_HOME of the flow run")
-    parser.add_argument("--design", default=TOP, help="DESIGN_NAME of the run")
+    parser.add_argument("--design", default=TOPS[0], help="DESIGN_NAME of the run")
     parser.add_argument("--size", choices=VARIANTS, default="default", help="TT_SIZE of the run")
     args = parser.parse_args()
 
@@ -141,12 +141,13 @@ def main():
         return 1
 
     print(f"Synthesis of {args.design}, TT_SIZE={args.size} ({folder})\n")
-    print(f"{'unit':<14}{'std cells':>10}{'macros':>8}{'setup WC':>10}{'reg-reg WC':>12}"
+    name_width = max([14] + [len(row[0]) + 2 for row in rows])
+    print(f"{'unit':<{name_width}}{'std cells':>10}{'macros':>8}{'setup WC':>10}{'reg-reg WC':>12}"
           f"{'hold BC':>9}")
     for name, standard, slacks, macros in rows + [("total", sum(row[1] for row in rows), [],
                                                     sum(macro_total.values()))]:
         timing = "".join(f"{value:>{width}.1f}" for value, width in zip(slacks, (10, 12, 9)))
-        print(f"{name:<14}{standard:>10}{macros:>8}{timing}")
+        print(f"{name:<{name_width}}{standard:>10}{macros:>8}{timing}")
     print("\nRAM macros: " + (", ".join(f"{count} {macro}" for macro, count in
                                         sorted(macro_total.items())) or "none"))
     print(f"\n{'check':<10}{'worst slack':>12}{'TNS':>14}{'violating endpoints':>21}")

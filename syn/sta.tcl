@@ -26,6 +26,16 @@ if { $::env(DESIGN_NAME) eq "tattler_tcu" } {
     tt_history u_history
     tt_lumi u_lumi
   }
+} elseif { $::env(DESIGN_NAME) eq "tattler_calo" } {
+  set units {
+    tt_calo_regs u_regs
+    tt_calo_link_rx u_link_rx
+    tt_calo_lut u_lut
+    tt_calo_cluster u_cluster
+    tt_calo_jet u_jet
+    tt_calo_out u_out
+    tt_calo_ring u_ring
+  }
 } else {
   set units [list $::env(DESIGN_NAME) {}]
 }
