@@ -49,6 +49,11 @@ TESTS = [
     ("readout_rate", ["default", "small"], [1, 2], 400),
     ("readout_ptr", ["default", "small"], [1], 400),
     ("readout_reset", ["default", "small"], [1, 2], 400),
+    ("regs_edges", ["default", "small"], [1], 300),
+    ("align_change", ["default", "small"], [1, 2], 300),
+    ("hot_edges", ["hot"], [1, 2], 400),
+    ("table_edges", ["default", "small"], [1, 2], 400),
+    ("words_edges", ["default", "small"], [1, 2], 300),
 ]
 
 SIM_BINARY = "Vtt_calo_tb"

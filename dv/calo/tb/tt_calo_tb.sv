@@ -113,6 +113,7 @@ module tt_calo_tb;
   `include "tt_calo_tb_tests.svh"
   `include "tt_calo_tb_tests_config.svh"
   `include "tt_calo_tb_tests_readout.svh"
+  `include "tt_calo_tb_tests_edges.svh"
 
   // ERRORS AND END OF TEST
   function automatic void fail(string message);

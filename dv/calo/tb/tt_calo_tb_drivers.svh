@@ -25,6 +25,14 @@
   longint wrong_strobes = 0;
   longint missing_strobes = 0;
 
+  typedef struct {
+    longint crossing;
+    int     phase;
+  } strobe_slot_t;
+
+  strobe_slot_t forced_strobes[$];  // extra strobes in chosen cycles, in time order
+  bit           early_frames = 1'b0;  // good frames on every link before crossing 0
+
   // REQUEST STREAM
   typedef struct {
     longint      at;  // earliest crossing
@@ -61,6 +69,9 @@
   int          apb_state = APB_IDLE;
   longint      apb_setup_cycle = 0;
   int          apb_gap_pct = 20;
+  int          apb_last_wait = 0;  // of the latest completed access
+  int          apb_last_phase = -1;
+  longint      apb_last_crossing = -1;
 
   // STIMULUS CALLS
   function automatic int apb_write(int unsigned addr, int unsigned data, logic [3:0] strb = 4'hF);
@@ -92,6 +103,13 @@
     item.data = {8'(rnd(256)), 8'(tag), 16'(event_address)};
     item.target = target;
     req_queue.push_back(item);
+  endfunction
+
+  function automatic void strobe_at(longint crossing, int phase);
+    strobe_slot_t slot;
+    slot.crossing = crossing;
+    slot.phase = phase;
+    forced_strobes.push_back(slot);
   endfunction
 
   // CROSSING START
@@ -313,6 +331,19 @@
         wrong_strobes++;
       end
     end
+    while (forced_strobes.size() > 0 && locked && q >= 0 &&
+           (forced_strobes[0].crossing < q ||
+            (forced_strobes[0].crossing == q && forced_strobes[0].phase < phase))) begin
+      void'(forced_strobes.pop_front());
+    end
+    if (forced_strobes.size() > 0 && locked && q >= 0 && forced_strobes[0].crossing == q &&
+        forced_strobes[0].phase == phase) begin
+      if (strobe_count != 0) begin
+        bc_strobe_i = 1'b1;
+        wrong_strobes++;
+      end
+      void'(forced_strobes.pop_front());
+    end
 
     // inputs of the cycle
     if (rst_ni && locked && q >= 0) begin
@@ -320,6 +351,11 @@
         link_valid_i[r] = plan_valid[r][phase];
         link_frame_i[r] = plan_valid[r][phase] ? plan_frame[r][phase] :
             156'({rnd32(), rnd32(), rnd32(), rnd32(), rnd32()});
+      end
+    end else if (rst_ni && early_frames && cycle_count % 4 == 0) begin
+      for (int r = 0; r < N_ETA; r++) begin
+        link_valid_i[r] = 1'b1;
+        link_frame_i[r] = make_tower_frame(make_payload(r), 12'(12'h800 + r));
       end
     end else begin
       link_valid_i = '0;

@@ -185,6 +185,9 @@
       apb_last_data = prdata_o;
     end
     apb_done_id = item.id;
+    apb_last_wait = wait_cycles;
+    apb_last_phase = ph;
+    apb_last_crossing = q;
     if (verbose) begin
       $display("APB crossing %0d phase %0d: %0s %04h %08h pslverr %b after %0d cycles", q, ph,
                item.write ? "write" : "read", item.addr, item.write ? item.data : prdata_o,

@@ -486,6 +486,11 @@
       "readout_rate": begin test_started = 1'b1; fork test_readout_rate(); join_none end
       "readout_ptr": begin test_started = 1'b1; fork test_readout_ptr(); join_none end
       "readout_reset": begin test_started = 1'b1; fork test_readout_reset(); join_none end
+      "regs_edges": begin test_started = 1'b1; fork test_regs_edges(); join_none end
+      "align_change": begin test_started = 1'b1; fork test_align_change(); join_none end
+      "hot_edges": begin test_started = 1'b1; fork test_hot_edges(); join_none end
+      "table_edges": begin test_started = 1'b1; fork test_table_edges(); join_none end
+      "words_edges": begin test_started = 1'b1; fork test_words_edges(); join_none end
       default: ;
     endcase
   endtask
