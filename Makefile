@@ -61,6 +61,8 @@ test:
 	  $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) || status=1; \
 	$(PYTHON) $(TT_ROOT)/dv/run_tests.py --build $(BUILD) --coverage \
 	  $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) || status=1; \
+	$(PYTHON) $(TT_ROOT)/dv/calo/unit/run_unit.py --build $(BUILD)/calo_unit --coverage \
+	  $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) || status=1; \
 	$(PYTHON) $(TT_ROOT)/dv/calo/run_tests.py --build $(BUILD)/calo --coverage \
 	  $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) || status=1; \
 	exit $$status

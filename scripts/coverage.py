@@ -35,10 +35,12 @@ BLOCKS = {
             "sources": ["rtl/*.sv", "rtl/*.svh", "rtl/*.f", "dv/tb/*", "dv/model/*.[ch]",
                         "dv/unit/*/*.sv*", "formal/*_sva.sv"]},
     "calo": {"lists": ROOT / "dv" / "calo" / "coverage", "results": "calo/cov",
-             "runners": [("calo/", "dv/calo/run_tests.py", "calo/calo_tb")],
+             "runners": [("calo/", "dv/calo/run_tests.py", "calo/calo_tb"),
+                         ("calo_unit/", "dv/calo/unit/run_unit.py", "calo_unit")],
              "known": "dv/calo/run_tests.py",
              "sources": ["rtl/*.sv", "rtl/*.svh", "rtl/*.f", "dv/calo/tb/*",
-                         "dv/calo/model/*.[ch]", "formal/*_sva.sv"]},
+                         "dv/calo/model/*.[ch]", "dv/calo/unit/*.sv", "dv/calo/unit/*.c",
+                         "formal/*_sva.sv"]},
 }
 LISTS = BLOCKS["tcu"]["lists"]
 
@@ -202,9 +204,11 @@ def main():
     global LISTS
     block = BLOCKS[args.block]
     if isinstance(block["known"], str):
-        runner = load_runner(ROOT / block["known"], "calo_run_tests")
-        block["known"] = runner
-        block["runners"] = [(prefix, runner, folder) for prefix, _, folder in block["runners"]]
+        runners = []
+        for number, (prefix, path, folder) in enumerate(block["runners"]):
+            runners.append((prefix, load_runner(ROOT / path, f"calo_runner_{number}"), folder))
+        block["runners"] = runners
+        block["known"] = runners[0][1]
     LISTS = block["lists"]
     build = Path(args.build).resolve()
     root = build / block["results"]
