@@ -464,7 +464,7 @@ Sticky bits and interrupt
 An event sets its ``IRQ_STATUS`` bit exactly when it steps one of the counters below, so nothing
 is set in the start-up interval. The bits of the events handled in port crossing ``q`` are set together at phase 0 of
 crossing ``q+2``. A write of one clears a bit from the next cycle on, except a bit that is set in
-the cycle of the write, which stays set. ``irq_o`` is registered: in every cycle it is the OR of
+the cycle of the write or in that next cycle, which stays set. ``irq_o`` is registered: in every cycle it is the OR of
 ``IRQ_STATUS AND IRQ_ENABLE`` as a read completed in the previous cycle would have returned them,
 and it is low during reset.
 
