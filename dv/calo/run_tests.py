@@ -23,6 +23,7 @@ SIZES = {
     "small": (8, 4, 64, 8),
     "align32": (16, 32, 256, 10),
     "hot": (16, 16, 256, 8),
+    "mid": (12, 13, 128, 10),
 }
 VARIANTS = {
     name: [f"TT_CALO_N_ETA={n}", f"TT_CALO_ALIGN_DEPTH={a}", f"TT_CALO_RING_DEPTH={r}",
@@ -32,12 +33,13 @@ VARIANTS = {
 
 # TESTS: name, variants, seeds, wall-clock limit in seconds
 TESTS = [
-    ("smoke", ["default", "small", "align32"], [1], 300),
+    ("smoke", ["default", "small", "align32", "mid"], [1], 300),
     ("random_energy", ["default"], [1, 2, 3], 300),
     ("random_energy", ["small", "align32"], [1], 300),
+    ("random_energy", ["mid"], [1, 2], 300),
     ("edges", ["default", "small"], [1], 300),
     ("link_faults", ["default", "small", "align32"], [1, 2], 300),
-    ("phases", ["default", "small", "align32"], [1, 2], 300),
+    ("phases", ["default", "small", "align32", "mid"], [1, 2], 300),
     ("slip_drop", ["default", "small"], [1, 2], 300),
     ("reset_traffic", ["default", "small"], [1, 2], 300),
     ("reset_phases", ["default", "small"], [1], 300),
@@ -46,7 +48,7 @@ TESTS = [
     ("delay", ["default", "small"], [1, 2], 300),
     ("live_swap", ["default", "small"], [1, 2], 300),
     ("readout_age", ["default", "small"], [1], 400),
-    ("readout_rate", ["default", "small"], [1, 2], 400),
+    ("readout_rate", ["default", "small", "mid"], [1, 2], 400),
     ("readout_ptr", ["default", "small"], [1], 400),
     ("readout_reset", ["default", "small"], [1, 2], 400),
     ("regs_edges", ["default", "small"], [1], 300),
@@ -54,6 +56,7 @@ TESTS = [
     ("hot_edges", ["hot"], [1, 2], 400),
     ("table_edges", ["default", "small"], [1, 2], 400),
     ("words_edges", ["default", "small"], [1, 2], 300),
+    ("regmap", ["default", "small"], [1], 300),
 ]
 
 SIM_BINARY = "Vtt_calo_tb"

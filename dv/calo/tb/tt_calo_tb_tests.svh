@@ -491,6 +491,7 @@
       "hot_edges": begin test_started = 1'b1; fork test_hot_edges(); join_none end
       "table_edges": begin test_started = 1'b1; fork test_table_edges(); join_none end
       "words_edges": begin test_started = 1'b1; fork test_words_edges(); join_none end
+      "regmap": begin test_started = 1'b1; fork test_regmap(); join_none end
       default: ;
     endcase
   endtask

@@ -609,3 +609,115 @@
     $display("FIGURE accesses placed in their cycle: %0d", placed_hits);
     end_test();
   endtask
+
+  // REGISTER MAP OF PAGES 1 TO 4
+  localparam int unsigned UNMAPPED_UNITS[8] = '{
+      'h10C0, 'h1FFC, 'h2084, 'h2108, 'h20FC, 'h3008, 'h4008, 'h4FFC};
+  localparam int unsigned READ_ONLY_UNITS[8] = '{
+      REG_SLIPS, REG_MISSING + 4 * (MAX_ETA - 1), REG_HOT, REG_HOT_EVENTS, REG_CROSSINGS_SENT,
+      REG_DROPPED, REG_RECORDS_OK, REG_RECORDS_NOT_HELD};
+
+  // The model decides whether an access is refused, so the refusal count is checked to show
+  // that it expected one.
+  task automatic refused_access(bit write, int unsigned addr, int unsigned data);
+    longint refused;
+    int     id;
+    refused = apb_refused;
+    id = write ? apb_write(addr, data) : apb_read(addr);
+    while (apb_done_id < id) @(negedge clk_i);
+    if (apb_refused != refused + 1) begin
+      fail($sformatf("APB %0s of %04h was not refused", write ? "write" : "read", addr));
+    end
+  endtask
+
+  task automatic unit_refusals(int unsigned data);
+    foreach (UNMAPPED_UNITS[i]) begin
+      refused_access(1'b0, UNMAPPED_UNITS[i], 0);
+      refused_access(1'b1, UNMAPPED_UNITS[i], data);
+    end
+    foreach (READ_ONLY_UNITS[i]) begin
+      refused_access(1'b1, READ_ONLY_UNITS[i], data);
+      void'(apb_read(READ_ONLY_UNITS[i]));
+    end
+    for (int r = 0; r < MAX_ETA; r += 5) refused_access(1'b1, REG_CRC_ERRORS + 4 * r, data);
+    apb_idle();
+  endtask
+
+  // rows beyond N_ETA
+  task automatic beyond_rows();
+    logic [31:0] value;
+    for (int r = N_ETA; r < MAX_ETA; r++) begin
+      int unsigned rows[6] = '{REG_CRC_ERRORS, REG_SLIPS, REG_MISSING, REG_AUTO_MASK, REG_HOT,
+                               REG_SW_MASK};
+      void'(apb_write(REG_AUTO_MASK + 4 * r, 32'hFFFF));
+      void'(apb_write(REG_SW_MASK + 4 * r, 32'hFFFF));
+      foreach (rows[i]) begin
+        read_now(rows[i] + 4 * r, value);
+        if (value != 0) begin
+          fail($sformatf("row %0d beyond N_ETA reads %08h at %04h", r, value, rows[i] + 4 * r));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_regmap();
+    int     row;
+    longint s;
+    longint either;
+    int unsigned counters[3];
+    payload_mode = PAYLOAD_RANDOM;
+    start_run();
+
+    // refusals in the start-up interval
+    unit_refusals(32'hFFFF_FFFF);
+    beyond_rows();
+
+    // faults on every link, so that a row beyond N_ETA folded onto a real one shows
+    wait_crossing(INIT_XINGS + 4);
+    for (int r = 0; r < N_ETA; r++) begin
+      corrupt_pct[r] = 20;
+      drop_pct[r] = 10;
+      wrong_id_pct[r] = 10;
+    end
+    for (int i = 0; i < 4; i++) request_crossing(q - 2 - i, q + i);
+    wait_crossings(20);
+    snapshot_and_read();
+    beyond_rows();
+
+    // read-only writes of zero and of ones, then a snapshot that shows the live counters
+    unit_refusals(0);
+    unit_refusals(32'hFFFF_FFFF);
+    beyond_rows();
+    snapshot_and_read();
+    for (int r = 0; r < N_ETA; r++) begin
+      drop_pct[r] = 0;
+      wrong_id_pct[r] = 0;
+    end
+
+    // counter reads in phases 0 and 1 of a snapshot crossing
+    row = rnd(N_ETA);
+    for (int r = 0; r < N_ETA; r++) corrupt_pct[r] = (r == row) ? 60 : 0;
+    counters = '{REG_CRC_ERRORS + 4 * row, REG_RECORDS_OK, REG_CROSSINGS_SENT};
+    foreach (counters[k]) begin
+      for (int ph = 0; ph < 2; ph++) begin
+        for (int i = 0; i < 3; i++) request_crossing(q - 6 - i, q + i);
+        s = q + 12;
+        void'(apb_write(REG_SNAP_AT, 32'(s)));
+        apb_idle();
+        either = apb_reads_either;
+        access_at(1'b0, counters[k], 0, 0, s, ph);
+        if (apb_reads_either != either + 1) begin
+          fail($sformatf("read of %04h in phase %0d of snapshot crossing %0d met no two copies",
+                         counters[k], ph, s));
+        end
+        void'(apb_read(counters[k]));
+        apb_idle();
+      end
+    end
+    corrupt_pct[row] = 0;
+    wait_crossings(ALIGN_DEPTH + 4);
+    snapshot_and_read();
+    beyond_rows();
+    $display("FIGURE accesses placed in their cycle: %0d", placed_hits);
+    end_test();
+  endtask
