@@ -98,8 +98,9 @@ points in ``dv/calo/coverage/cover_points.txt``. Its 30 mutants are rows M33 to 
 table, drawn by ``scripts/mutants.py draw --block calo --seed tattler-calo`` across the seven units
 and committed before any run. Each row names the test that catches it. M57 turns off
 ``FORCE_MACROS`` of the ring's header RAM, which is above the 4,096-bit limit of the RAM wrapper at
-every build size and so uses macros either way. It is resolved as equivalent (see "Verification",
-section "Mutants", for the resolutions file).
+every build size and so uses macros either way, and simulation never uses macros. It is resolved
+as equivalent in ``dv/mutants/resolutions.tsv``, proved with eqy by ``scripts/mutants.py prove M57
+--define TT_CALO_RING_DEPTH=64 --define TT_CALO_N_ETA=8`` at the reduced size.
 
 Known weaknesses
 ----------------

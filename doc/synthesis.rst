@@ -249,9 +249,9 @@ Slacks, TNS and the hold drop are in ps.
 ===============  =======  ======  ======  ================  =============  ============  =========  ===  ========  =======
 Unit             Commit   Cells   Macros  Core / die (µm²)  Setup WC, TNS  Hold BC, TNS  Hold drop  DRC  Unrouted  Minutes
 ===============  =======  ======  ======  ================  =============  ============  =========  ===  ========  =======
-``tt_class``     368205e  16,510  3       15,980 / 16,513   761.0, 0       33.2, 0       7.1        0    0         62.3
+``tt_class``     85d7468  16,510  3       15,980 / 16,513   761.0, 0       33.2, 0       7.1        0    0         41.6
 ``tt_cmd``       18a89df  14,570  2       7,106 / 7,462     913.8, 0       31.9, 0       8.3        0    0         33.5
-``tt_history``   a44ccb8  15,735  1       8,542 / 8,945     668.9, 0       17.1, 0       22.7       0    0         41.7
+``tt_history``   85d7468  15,735  1       8,542 / 8,945     668.9, 0       17.1, 0       22.7       0    0         38.0
 ``tt_link_rx``   18a89df  32,931  0       9,048 / 9,459     678.2, 0       33.6, 0       6.5        0    0         71.8
 ``tt_lumi``      817039b  21,843  8       72,652 / 73,806   964.4, 0       32.2, 0       7.1        0    0         55.9
 ``tt_prescale``  d06e8f0  31,721  0       9,348 / 9,751     559.3, 0       35.9, 0       4.1        0    0         110.7

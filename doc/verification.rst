@@ -404,8 +404,8 @@ Deliberate test bug       Change on a copy of the RTL          Caught by        
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL mutants, drawn by ``scripts/mutants.py draw`` with
-``shuf`` across the eight units, half of them on control lines, each with the first operator of a
+``dv/mutants/mutants.tsv`` holds 30 one-line RTL mutants of this block (M01 to M32), drawn by
+``scripts/mutants.py draw`` with ``shuf`` across the eight units, half of them on control lines, each with the first operator of a
 fixed list that fits its line. A row gives the old and new text and the tests that must catch it.
 New rows are appended, and a row whose line has left the units is removed with a resolution. ``make
 mutants`` (one make per mutant in ``make ci``) applies each mutant to a copy of the repository and

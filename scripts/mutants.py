@@ -268,13 +268,13 @@ def test_one(row, work, build):
 
 
 EQY_TEMPLATE = """[gold]
-read_slang -D SYNTHESIS -I {rtl} {files_gold} --top {top}
+read_slang -D SYNTHESIS {defines} -I {rtl} {files_gold} --top {top}
 prep -top {top}
 memory_map
 flatten
 
 [gate]
-read_slang -D SYNTHESIS -I {rtl} {files_gate} --top {top}
+read_slang -D SYNTHESIS {defines} -I {rtl} {files_gate} --top {top}
 prep -top {top}
 memory_map
 flatten
@@ -307,6 +307,7 @@ def prove(args):
                         if n.startswith(prefix) and n.endswith(".sv"))
     gate_files = [gate if f == gold else f for f in unit_files]
     config = EQY_TEMPLATE.format(rtl=os.path.join(ROOT, "rtl"), top=args.top or row["unit"],
+                                 defines=" ".join(f"-D {d}" for d in args.define),
                                  files_gold=" ".join(base + unit_files),
                                  files_gate=" ".join(base + gate_files))
     path = os.path.join(work, "mutant.eqy")
@@ -389,6 +390,8 @@ def main():
     p = sub.add_parser("prove")
     p.add_argument("id")
     p.add_argument("--top", default="")
+    p.add_argument("--define", action="append", default=[],
+                   help="build macro, for example a smaller size that keeps the proof short")
     p.add_argument("--build", default=os.path.join(ROOT, "build"))
     r = sub.add_parser("run")
     r.add_argument("--build", default=os.path.join(ROOT, "build"))

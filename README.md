@@ -1,15 +1,21 @@
-# Tattler-TCU
+# Tattler-TCU and Tattler-CALO
 
-Tattler-TCU is the level-0 trigger control unit of a central trigger ASIC. It aligns 16 trigger
-input channels, evaluates 64 prescaled trigger classes and a minimum-bias generator, manages a
-pool of 4,096 event tokens, and issues exactly one 64-bit command word every bunch crossing, three
-crossings after the crossing's aligned input. It follows the Level-0 trigger control unit of
-"Trigger Level 0 Architecture: TCU and DSM Boards" (section 3) and uses its command encodings.
+This repository holds two blocks of a central trigger ASIC, each usable alone with its own top,
+file list, specification, register header, reference model and tests. Both are written in
+SystemVerilog for ASAP7 at 360 MHz, with one clock and a bunch-crossing strobe every ninth cycle,
+and share one Makefile, one CI and the modules that fit both by parameter (RAM wrapper, phase
+copy, initialisation counter, CRC and assertion macros).
 
-The block is written in SystemVerilog for ASAP7 at 360 MHz, with one clock and a bunch-crossing
-strobe every ninth cycle. This is version 1.0, and its `ID` register reads 0x54540100.
+- Tattler-TCU (`tattler_tcu`, `rtl/tattler_tcu.f`) is the level-0 trigger control unit. It aligns
+  16 trigger input channels, evaluates 64 prescaled trigger classes and a minimum-bias generator,
+  manages a pool of 4,096 event tokens, and issues exactly one 64-bit command word every bunch
+  crossing, three crossings after the crossing's aligned input. It follows the Level-0 trigger
+  control unit of "Trigger Level 0 Architecture: TCU and DSM Boards" (section 3) and uses its
+  command encodings. This is version 1.0, and its `ID` register reads 0x54540100.
+- Tattler-CALO (`tattler_calo`, `rtl/tattler_calo.f`) is the calorimeter clustering and jet
+  trigger that feeds Tattler-TCU's link inputs. It is described in its own section below.
 
-## Block diagram
+## Tattler-TCU block diagram
 
 ```
  link_frame_i ──► tt_link_rx ──► tt_class ──► tt_prescale ─┐
@@ -30,7 +36,7 @@ strobe every ninth cycle. This is version 1.0, and its `ID` register reads 0x545
           tt_regs_irq (sticky fault bits) ──────────────────────────────────► irq_o
 ```
 
-## Features
+## Tattler-TCU features
 
 - CRC-16 check of every frame, alignment on crossing ID in a ring of up to 32 slots preloaded
   with placeholders, slip and missing-frame detection, no-fire substitution, and a cleared
@@ -64,9 +70,10 @@ The ports, timing, formats, register map and every rule that verification needs 
 
 | Folder | Content |
 | --- | --- |
-| `rtl/` | RTL and the file list `tattler_tcu.f` |
-| `dv/tb/` | top-level testbench, against the C reference model over DPI-C |
-| `dv/model/` | C reference model and its self-test |
+| `rtl/` | RTL of both blocks (`tt_calo_*` and `tattler_calo` are Tattler-CALO's) and the file lists `tattler_tcu.f` and `tattler_calo.f` |
+| `dv/tb/` | Tattler-TCU top-level testbench, against the C reference model over DPI-C |
+| `dv/model/` | Tattler-TCU C reference model and its self-test |
+| `dv/calo/` | Tattler-CALO testbench, C reference model, unit testbench of `tt_calo_cluster`, cover points and known issues |
 | `dv/unit/` | unit testbenches of `tt_token` and `tt_link_rx`, with their shared helpers |
 | `dv/gate/` | testbench of the netlist started from X |
 | `dv/coverage/` | test-plan cover points, coverage exclusions and known shortfalls |
@@ -77,7 +84,7 @@ The ports, timing, formats, register map and every rule that verification needs 
 | `model/` | Murphi model of the token and response ordering |
 | `doc/` | specification and design notes |
 | `syn/` | OpenROAD flow configuration, constraints and report scripts |
-| `sw/include/` | register header |
+| `sw/include/` | register headers `tt_regs.h` (Tattler-TCU) and `tt_calo_regs.h` (Tattler-CALO) |
 
 ## Running
 
@@ -85,11 +92,12 @@ The test command, which CI runs, is:
 
     $ make ci
 
-It runs `make lint` (Verilator `-Wall` and slang), `make elab` (Yosys: no latch, loop, undriven
-or multiply driven net), `make model-selftest`, `make test` (unit and top-level tests at the
-default size, at the ends of the parameter ranges and at one size inside them, every one from a
-random initial state),
-`make coverage`, `make formal` and `make mutants` (one make per mutant), side by side within
+It runs, for both blocks, `make lint` (Verilator `-Wall` and slang, Tattler-CALO at three
+sizes), `make elab` (Yosys: no latch, loop, undriven or multiply driven net), `make
+model-selftest` (both C models), `make test` (unit and top-level tests at the default size, at the
+ends of the parameter ranges and at one size inside them, every one from a random initial state),
+`make coverage` (each block on its own data), `make formal` (Tattler-TCU's proofs) and
+`make mutants` (one make per mutant, 30 rows for each block), side by side within
 the machine's cores (or `CI_JOBS`), and prints `N passed, N failed`. The simulators of
 `make test` carry Verilator's line and cover-property points, and every test that passes leaves
 its coverage data in the build folder. `make coverage` merges that data and checks it against the
@@ -107,11 +115,11 @@ These targets run outside CI:
 | `make model` | the Murphi model (Rumur, Debian package `rumur`) | commit 9bda43b |
 | `make model-faults` | three copies of the Murphi model with deliberate test bugs, each of which must give a counterexample | commit 9bda43b (3 of 3 caught) |
 | `make formal-faults` | seven copies of the RTL with deliberate test bugs, each of which must fail a proof with a trace from reset | commit 18a89df (7 of 7 caught) |
-| `make synth` | synthesis and timing of the whole block | commit db1cac1 (default size), 9bda43b (reduced size) |
-| `make pnr` | layout of each unit at the reduced size | see "Synthesis and timing", section "Layout results" |
+| `make synth` | synthesis and timing of Tattler-TCU (`SYNTH_TOP=tattler_calo` for Tattler-CALO) | Tattler-TCU: commit db1cac1 (default size), 9bda43b (reduced size). Tattler-CALO: commit ae05e96 (both sizes) |
+| `make pnr` | layout of each Tattler-TCU unit at the reduced size | see "Synthesis and timing", section "Layout results" |
 | `make gate` | the reduced netlist against the model in Verilator, and from X in Icarus | commit 9bda43b |
 
-## Measured results
+## Tattler-TCU measured results
 
 Each figure names the make target that measured it, and the targets are the figures of the block's
 requirements. `make test`, `make coverage`, `make formal` and `make mutants` are from `.ci/run` in a
@@ -147,7 +155,7 @@ runs `smoke` and `random`. The synthesis and layout results per unit are in
 ["Verification"](doc/verification.rst), the design review in ["Design review"](doc/design_review.rst)
 and the coverage in ["Code coverage"](doc/coverage.rst).
 
-## Known issues
+## Tattler-TCU known issues
 
 No known fault delivers a wrong value as valid or stops an output or an access. What remains is
 listed here, with the section that gives the detail.
@@ -192,3 +200,95 @@ listed here, with the section that gives the detail.
   ("Tattler-TCU interface specification", sections "Snapshots and counters", "Page 5, command"
   and "Returns").
 - The other weaknesses of the tests are listed in "Verification", section "Known weaknesses".
+
+## Tattler-CALO
+
+Tattler-CALO takes the tower energies of a calorimeter of 8 to 16 rows (one input link each) by 16
+columns, calibrates every tower with its own look-up table, finds high towers, 2x2 clusters and
+overlapping 8x8 jet patches, and sends eight 16-bit trigger words every crossing on eight output
+links in Tattler-TCU's link-frame format, exactly 4+D crossings after the aligned input. It keeps
+the calibrated towers and trigger words of every crossing in a storage ring that Level-1 and
+Level-2 read back by event address. It follows the Data Storage and Manipulation board of "Trigger
+Level 0 Architecture: TCU and DSM Boards" (section 2). Its `ID` register reads 0x54430001
+(version 0.1).
+
+```
+ link_frame_i ──► tt_calo_link_rx ──► tt_calo_lut ──┬──► tt_calo_cluster ──┐
+ (N_ETA x 156)    CRC, slot RAMs,     lane tables,   │    2x2 sums, local   │
+                  alignment by ID,    masks, hot     │    maxima, high      ▼
+                  slips, missing      monitors       │    towers        tt_calo_out ───► out_frame_o
+                                                     ├──► tt_calo_jet ──► words, delay    (8 x 44)
+                                                     │    blocks, patches, line, CRC
+                                                     │    total Et            │
+                                                     ▼                        ▼
+ s_axis_req ──────────────────────────────────► tt_calo_ring ◄────────────────┘
+                                                column and header RAMs,
+                                                request FIFO, record buffers ──► m_axis_rec
+ APB4 ◄─► tt_calo_regs (timebase, requests, shadow configuration, sticky bits) ──► irq_o
+```
+
+Features:
+
+- CRC-16 check of every 156-bit tower frame, alignment by crossing ID into up to 32 slots per link
+  in single-port RAMs shared by four links, slip, second-frame and missing-frame detection, and an
+  invalid link that contributes no energy.
+- A look-up table of 256 entries per tower (identity after reset), written only while the tower is
+  masked once the run has started, so no crossing uses a half-written table.
+- Software and automatic tower masks, hot-tower monitors over windows of 65,536 crossings.
+- High-tower flags and the largest tower, 2x2 clusters with a local-maximum rule that breaks ties,
+  overlapping 8x8 jet patches with masks, counts as thermometer bits, the largest patch and total
+  Et, packed in eight trigger words, each a single-bit condition for a Tattler-TCU class.
+- An output delay line of 0 to 31 crossings whose changes insert or drop crossings, never frames of
+  the wrong crossing.
+- A storage ring of 64 to 1,024 crossings read back by event address: a 16-entry request FIFO,
+  one record per crossing, records of 256-bit beats in request order, NOT_HELD for a slot that no
+  longer holds its crossing, and a reach given exactly in the specification.
+- APB4 registers with shadowed configuration, snapshots, pointer reset and crossing-ID load at
+  programmed crossings, counters, sticky fault bits and an interrupt. No access waits longer than
+  14 cycles.
+
+The ports, frames, words, registers and every rule that verification needs are in the
+["Tattler-CALO interface specification"](doc/calo_interface.rst), the unit schedules in
+["Tattler-CALO unit boundaries"](doc/calo_units.rst), the tests in
+["Tattler-CALO verification"](doc/calo_verification.rst) and the design review rows C1 to C5 in
+["Design review"](doc/design_review.rst). The software register header is
+[sw/include/tt_calo_regs.h](sw/include/tt_calo_regs.h).
+
+### Tattler-CALO measured results
+
+Each figure names the make target that measured it, and the targets are those of the block's
+plan. The test and coverage figures are from `make test` and `make coverage` on commit d1626e8
+(the make targets run one by one, not yet in one `.ci/run`).
+
+| Target | Result | Measured by |
+| --- | --- | --- |
+| Frames of aligned crossing k exactly 4+D crossings later | every frame of every test carries the aligned ID of crossing q-5-D: 28,219 sent crossings measured in the top-level tests, with D raised and lowered at swaps (`delay`) and links faulty, missing or slipping | `make test` |
+| Every output frame, register read and `irq_o` against the model | 68,661 phase-0 cycles and 590,714 quiet cycles compared, 8,195 APB reads (10 with two allowed values), `irq_o` and `tready` in 618,933 cycles | `make test` |
+| Every 1- to 3-bit frame error detected, no energy added | 1,845 frames with 1- to 3-bit errors injected (`link_faults` and others), the model discarding each one, and every output word, record and `CRC_ERRORS` read matching the model | `make test` |
+| Every request answered in order, OK records equal to the model, no mixed crossings | 3,457 requests, 2,249 records OK and 876 NOT_HELD, 20,751 beats compared, slot ages from RING_DEPTH-10 to RING_DEPTH+4, one request per crossing with random and long backpressure | `make test` |
+| No access waits longer than 14 cycles | 15,910 accesses checked against the bound of their kind, the longest 11 cycles | `make test` |
+| Tests | 81 top-level tests (default, small, align32, hot and mid builds) and 70 unit tests of `tt_calo_cluster` against an independent implementation of the cluster rule, each from a random initial state | `make test` |
+| Code coverage, target 90% of lines and branches | 100.0% of lines (1,241, 4 excluded), 99.8% of branches (536 of 537, 3 excluded) | `make coverage` |
+| Test-plan cover points | 23 of 23 hit | `make coverage` |
+| Mutants | 30 rows (M33 to M62): 29 killed by the test named in each row, M57 resolved as equivalent | `make mutants`, `scripts/mutants.py prove M57` |
+| 360 MHz, every unit under 40,000 cells at the reduced size | synthesis: 97,266 cells and 28 macros at the reduced size, the largest unit `tt_calo_link_rx` with 30,752 cells, worst setup slack +258.5 ps; 176,610 cells and 72 macros at the default size, +139.1 ps. Hold is not repaired before layout, and no layout ran | `make synth SYNTH_TOP=tattler_calo` |
+
+### Tattler-CALO known issues
+
+- No layout of any Tattler-CALO unit has run, so the 40,000-cell limit and the timing at 360 MHz
+  rest on synthesis before placement. There the delay-line macro input of `tt_calo_out` and one
+  column-RAM enable of `tt_calo_ring` miss hold by up to 17 ps, which the layout's hold repair is
+  meant to fix, and `tt_calo_link_rx` has the least setup slack (+139.1 ps at the default size),
+  on the CRC of the input frame, which is checked in the cycle of arrival ("Synthesis and timing",
+  section "Tattler-CALO").
+- The SymbiYosys proof of the storage ring (no OK record with data of another crossing, records in
+  request order and one per request) is not finished, so `make formal` has no Tattler-CALO task.
+  The ring's order and content are checked in simulation by the model and the testbench's
+  assertions.
+- The hot-tower window of the shipped build (2^16 crossings) ends in no test. The window logic is
+  tested with windows of 2^8 crossings in the hot build ("Tattler-CALO verification", section
+  "Known weaknesses", which lists the other weaknesses of the tests).
+- The plan had the aligned read take an on-time frame from the link's input register. The link
+  receiver instead writes every frame presented in crossing c into its slot RAM before the aligned
+  reads of crossing c+1, which fixes the same fault (C1) without that path ("Design review").
+- The version is 0.1, so the `ID` register reads 0x54430001.
