@@ -102,6 +102,30 @@ every build size and so uses macros either way, and simulation never uses macros
 as equivalent in ``dv/mutants/resolutions.tsv``, proved with eqy by ``scripts/mutants.py prove M57
 --define TT_CALO_RING_DEPTH=64 --define TT_CALO_N_ETA=8`` at the reduced size.
 
+Results
+-------
+
+``.ci/run`` on commit e83abab passed for both blocks. For Tattler-CALO it ran 81 top-level tests
+and 70 unit tests, all passing, with these figures summed over the top-level tests:
+
+==============================================  ===================================================
+Check                                           Figure
+==============================================  ===================================================
+fixed latency                                   31,956 sent crossings, every frame with the aligned
+                                                ID of crossing ``q-5-D``
+outputs against the model                       74,747 phase-0 cycles, 641,787 quiet cycles
+APB reads against the model                     9,598 (22 with two allowed values), 386 refused
+access waits                                    17,976 checked, the longest 11 of 14 cycles
+frames with 1- to 3-bit errors                  2,413, none adding energy
+records                                         4,543 requests, 2,952 OK and 1,259 NOT_HELD,
+                                                27,461 beats compared
+``irq_o`` and ``s_axis_req_tready_o``           673,743 cycles
+==============================================  ===================================================
+
+``make coverage`` gave 100.0 % of lines (1,241, 4 excluded), 99.8 % of branches (536 of 537, 3
+excluded) and 23 of 23 cover points, and ``make mutants`` killed 29 of the 30 rows, with M57
+equivalent.
+
 Known weaknesses
 ----------------
 

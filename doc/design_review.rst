@@ -188,7 +188,9 @@ Tattler-CALO
 ------------
 
 The plan of Tattler-CALO had the same treatment before its RTL was written. C1 to C5 are faults
-of that plan, and each fix is part of "Tattler-CALO interface specification".
+of that plan, and each fix is part of "Tattler-CALO interface specification". Every test named in
+these rows passed in ``.ci/run`` on commit e83abab ("Tattler-CALO verification", section
+"Results").
 
 .. list-table::
    :header-rows: 1

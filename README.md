@@ -122,11 +122,13 @@ These targets run outside CI:
 ## Tattler-TCU measured results
 
 Each figure names the make target that measured it, and the targets are the figures of the block's
-requirements. `make test`, `make coverage`, `make formal` and `make mutants` are from `.ci/run` in a
-fresh clone of commit db1cac1 with an empty HOME (317 checks passed, none failed, in 31 min 49 s
-beside a unit layout and a synthesis, and in 24 min 6 s in a second run on the quiet 8-core machine,
-against the 30-minute aim). The other targets ran on the commits given in the table above, each of
-which has the RTL of db1cac1 for what the target takes.
+requirements. `make test`, `make coverage`, `make formal` and `make mutants` are from `.ci/run` in
+a fresh clone of commit e83abab with an empty HOME, which ran both blocks: 521 checks passed and
+none failed, in 58 min 33 s beside a unit layout on a machine short of memory. Tattler-TCU's own
+checks gave the same figures as on commit db1cac1, whose `.ci/run` for Tattler-TCU alone took
+24 min 6 s on the quiet 8-core machine. The other targets ran on the commits given in the table
+above, each of which has the RTL of e83abab for what the target takes, apart from the shared CRC
+module (see the known issues).
 
 | Target | Result | Measured by |
 | --- | --- | --- |
@@ -137,7 +139,7 @@ which has the RTL of db1cac1 for what the target takes.
 | Tests | 185 top-level tests (default, small, narrow, wide and mid builds) and 58 unit tests pass, each from a random initial state | `make test` |
 | Registers and `irq_o` against the model | 349,291 of 380,825 APB reads compared with the model (198,113 of them live registers). The others are error reads, 38 reads that the specification lets return either of two values, and the reads of `regmap`, which are checked for `pslverr_o` against the testbench's own decode of the register map. `irq_o` compared in 19,971,315 cycles | `make test` |
 | No APB access waits longer than 64 crossings | 486,173 accesses checked against the bound of their kind, the longest 226 cycles (`ROW_WRITE` during a swap), 1,439 token and luminosity accesses refused before crossing 1024. `wait_worst` drives the scrub with reads back to back and `RECLAIM` with the response FIFO nearly full | `make test` |
-| CI within 30 minutes | 317 checks passed in 31 min 49 s beside a unit layout and a synthesis and in 24 min 6 s on the quiet 8-core machine | `make ci` |
+| CI within 30 minutes | not met with both blocks: 521 checks passed in 58 min 33 s beside a unit layout (commit e83abab). Tattler-TCU alone took 24 min 6 s on the quiet machine (commit db1cac1) | `make ci` |
 | Code coverage, target 90% of lines and branches | 100.0% of lines (2,217), 99.9% of branches (966 of 967) | `make coverage` |
 | Test-plan cover points | 33 of 33 hit | `make coverage` |
 | Formal proofs | Token conservation and ownership (8 and 16 tokens) and response ordering proved unbounded by k-induction, and every cover reached. All seven deliberate test bugs of the proofs are caught with a trace from reset (`make formal-faults`) | `make formal`, `make formal-faults` |
@@ -165,9 +167,15 @@ listed here, with the section that gives the detail.
   the units are laid out one by one. No layout of the whole block exists, so the paths between
   units are timed only before placement, against the port budgets that each unit layout assumes
   ("Synthesis and timing", section "Known limits").
-- `tt_class`, `tt_history`, `tt_lumi` and `tt_regs` were not laid out again on the release
-  commits. Their layouts ran on earlier commits whose RTL for these units and whose flow files are
-  the same, but for comments ("Synthesis and timing", section "Layout results").
+- `tt_lumi` and `tt_regs` were not laid out again on the release commits. Their layouts ran on
+  earlier commits whose RTL for these units and whose flow files are the same, but for comments. A
+  run of `tt_regs` on commit efa7ab7 was stopped by the machine running out of memory in detailed
+  route ("Synthesis and timing", section "Layout results").
+- The CRC module that Tattler-TCU shares with Tattler-CALO now takes its width as a parameter and
+  leaves the compare to `tt_link_channel`. The tests pass unchanged, and `tt_link_rx` synthesizes to
+  23,278 cells at the reduced size instead of 23,644, but its layout ran on commit 18a89df, before
+  the change.
+- `make ci` with both blocks takes longer than its 30-minute aim (58 min 33 s beside a layout).
 - M22 (reverse rotation of the return arbiter) is waived, because the specification leaves the
   rotation free within its bound. M19 is counted as equivalent from its eqy proof, which
   `make mutants` does not rerun ("Verification", section "Mutants").
@@ -257,16 +265,16 @@ The ports, frames, words, registers and every rule that verification needs are i
 ### Tattler-CALO measured results
 
 Each figure names the make target that measured it, and the targets are those of the block's
-plan. The test and coverage figures are from `make test` and `make coverage` on commit d1626e8
-(the make targets run one by one, not yet in one `.ci/run`).
+plan. The test, coverage and mutant figures are from the `.ci/run` of commit e83abab given above,
+which passed for both blocks.
 
 | Target | Result | Measured by |
 | --- | --- | --- |
-| Frames of aligned crossing k exactly 4+D crossings later | every frame of every test carries the aligned ID of crossing q-5-D: 28,219 sent crossings measured in the top-level tests, with D raised and lowered at swaps (`delay`) and links faulty, missing or slipping | `make test` |
-| Every output frame, register read and `irq_o` against the model | 68,661 phase-0 cycles and 590,714 quiet cycles compared, 8,195 APB reads (10 with two allowed values), `irq_o` and `tready` in 618,933 cycles | `make test` |
-| Every 1- to 3-bit frame error detected, no energy added | 1,845 frames with 1- to 3-bit errors injected (`link_faults` and others), the model discarding each one, and every output word, record and `CRC_ERRORS` read matching the model | `make test` |
-| Every request answered in order, OK records equal to the model, no mixed crossings | 3,457 requests, 2,249 records OK and 876 NOT_HELD, 20,751 beats compared, slot ages from RING_DEPTH-10 to RING_DEPTH+4, one request per crossing with random and long backpressure | `make test` |
-| No access waits longer than 14 cycles | 15,910 accesses checked against the bound of their kind, the longest 11 cycles | `make test` |
+| Frames of aligned crossing k exactly 4+D crossings later | every frame of every test carries the aligned ID of crossing q-5-D: 31,956 sent crossings measured in the top-level tests, with D raised and lowered at swaps (`delay`) and links faulty, missing or slipping | `make test` |
+| Every output frame, register read and `irq_o` against the model | 74,747 phase-0 cycles and 641,787 quiet cycles compared, 9,598 APB reads (22 with two allowed values), `irq_o` and `tready` in 673,743 cycles | `make test` |
+| Every 1- to 3-bit frame error detected, no energy added | 2,413 frames with 1- to 3-bit errors injected (`link_faults` and others), the model discarding each one, and every output word, record and `CRC_ERRORS` read matching the model | `make test` |
+| Every request answered in order, OK records equal to the model, no mixed crossings | 4,543 requests, 2,952 records OK and 1,259 NOT_HELD, 27,461 beats compared, slot ages from RING_DEPTH-10 to RING_DEPTH+4, one request per crossing with random and long backpressure | `make test` |
+| No access waits longer than 14 cycles | 17,976 accesses checked against the bound of their kind, the longest 11 cycles | `make test` |
 | Tests | 81 top-level tests (default, small, align32, hot and mid builds) and 70 unit tests of `tt_calo_cluster` against an independent implementation of the cluster rule, each from a random initial state | `make test` |
 | Code coverage, target 90% of lines and branches | 100.0% of lines (1,241, 4 excluded), 99.8% of branches (536 of 537, 3 excluded) | `make coverage` |
 | Test-plan cover points | 23 of 23 hit | `make coverage` |
