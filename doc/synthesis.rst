@@ -252,16 +252,19 @@ Unit             Commit   Cells   Macros  Core / die (µm²)  Setup WC, TNS  Hol
 ``tt_class``     85d7468  16,510  3       15,980 / 16,513   761.0, 0       33.2, 0       7.1        0    0         41.6
 ``tt_cmd``       18a89df  14,570  2       7,106 / 7,462     913.8, 0       31.9, 0       8.3        0    0         33.5
 ``tt_history``   85d7468  15,735  1       8,542 / 8,945     668.9, 0       17.1, 0       22.7       0    0         38.0
-``tt_link_rx``   18a89df  32,931  0       9,048 / 9,459     678.2, 0       33.6, 0       6.5        0    0         71.8
+``tt_link_rx``   efa7ab7  32,695  0       9,043 / 9,450     704.4, 0       31.1, 0       9.0        0    0         79.6
 ``tt_lumi``      817039b  21,843  8       72,652 / 73,806   964.4, 0       32.2, 0       7.1        0    0         55.9
 ``tt_prescale``  d06e8f0  31,721  0       9,348 / 9,751     559.3, 0       35.9, 0       4.1        0    0         110.7
 ``tt_regs``      eee0efd  13,946  0       3,314 / 3,562     755.5, 0       34.5, 0       5.5        0    0         26.7
 ``tt_token``     d06e8f0  30,214  1       10,554 / 11,006   456.1, 0       15.3, 0       24.8       0    0         112.5
 ===============  =======  ======  ======  ================  =============  ============  =========  ===  ========  =======
 
-Each run took its RTL from a fresh clone of the commit in the table. ``tt_cmd`` and ``tt_link_rx``,
-whose RTL changed with the fixes of S6 and S7, and ``tt_prescale`` and ``tt_token`` were laid out
-again for the release. For the other units the RTL that the layout takes and the flow files are the
+Each run took its RTL from a fresh clone of the commit in the table. ``tt_cmd``, whose RTL changed
+with the fix of S6, and ``tt_prescale`` and ``tt_token`` were laid out again for the release.
+``tt_link_rx`` was laid out again on efa7ab7, after the shared CRC module started to take its width
+as a parameter, and ``tt_class`` and ``tt_history`` on 85d7468, with the figures of their earlier
+runs. A run of ``tt_regs`` on efa7ab7 was stopped in detailed route when the machine ran out of
+memory. For the other units the RTL that the layout takes and the flow files are the
 same at the release, but for comments in ``syn/config.mk``. The flow gives the same layout from the
 same input: ``tt_prescale`` and ``tt_token`` gave the figures of their earlier runs on a44ccb8 and
 7f61737 again, and their run times of about 110 minutes come from sharing the machine with

@@ -146,7 +146,7 @@ module (see the known issues).
 | Mutants | 30 in the table. 28 killed and 1 waived (M22). M19 is counted as equivalent from its resolution, proved with eqy by `scripts/mutants.py prove M19` on the RTL of db1cac1, which `make mutants` does not rerun | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states, and all three weakened copies fail | `make model`, `make model-faults` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,306 cells, 42 RAM macros, worst setup slack +1,165.7 ps at the default size (commit db1cac1); 129,918 cells, 15 macros, +1,030.4 ps at the reduced size (commit 9bda43b) | `make synth` |
-| Layout of each unit at the reduced size: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each unit at most 40,000 cells (the size of one layout run) | All eight units pass: 16,510 (`tt_class`), 14,570 (`tt_cmd`), 15,735 (`tt_history`), 32,931 (`tt_link_rx`), 21,843 (`tt_lumi`), 31,721 (`tt_prescale`), 13,946 (`tt_regs`) and 30,214 (`tt_token`) standard cells, setup slack at WC +456.1 ps or more, hold slack at BC +15.3 ps or more, 0 DRC violations, every net routed. The commit of each run is in "Synthesis and timing", section "Layout results" | `make pnr` |
+| Layout of each unit at the reduced size: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each unit at most 40,000 cells (the size of one layout run) | All eight units pass: 16,510 (`tt_class`), 14,570 (`tt_cmd`), 15,735 (`tt_history`), 32,695 (`tt_link_rx`), 21,843 (`tt_lumi`), 31,721 (`tt_prescale`), 13,946 (`tt_regs`) and 30,214 (`tt_token`) standard cells, setup slack at WC +456.1 ps or more, hold slack at BC +15.3 ps or more, 0 DRC violations, every net routed. The commit of each run is in "Synthesis and timing", section "Layout results" | `make pnr` |
 | Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit 9bda43b) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32) are
@@ -172,9 +172,9 @@ listed here, with the section that gives the detail.
   run of `tt_regs` on commit efa7ab7 was stopped by the machine running out of memory in detailed
   route ("Synthesis and timing", section "Layout results").
 - The CRC module that Tattler-TCU shares with Tattler-CALO now takes its width as a parameter and
-  leaves the compare to `tt_link_channel`. The tests pass unchanged, and `tt_link_rx` synthesizes to
-  23,278 cells at the reduced size instead of 23,644, but its layout ran on commit 18a89df, before
-  the change.
+  leaves the compare to `tt_link_channel`. The tests pass unchanged and `tt_link_rx` was laid out
+  again with it (32,695 cells), but the block synthesis figures at the reduced size are from
+  commit 9bda43b, before the change, which gives `tt_link_rx` 23,644 cells against 23,278 now.
 - `make ci` with both blocks takes longer than its 30-minute aim (58 min 33 s beside a layout).
 - M22 (reverse rotation of the return arbiter) is waived, because the specification leaves the
   rotation free within its bound. M19 is counted as equivalent from its eqy proof, which
