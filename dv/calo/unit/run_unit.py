@@ -77,10 +77,8 @@ def test_list(patterns):
 
 def rtl_files():
     names = (ROOT / "rtl" / "tattler_calo.f").read_text().split()
-    # Units not yet in the tree are left out, because only the cluster unit is elaborated.
-    files = [name.replace("${TT_ROOT}", str(ROOT)) for name in names
-             if name.endswith(".sv") and not name.endswith("/tattler_calo.sv")]
-    return [name for name in files if Path(name).exists()]
+    return [name.replace("${TT_ROOT}", str(ROOT)) for name in names
+            if name.endswith(".sv") and not name.endswith("/tattler_calo.sv")]
 
 
 def initial_state_seed(test_id):
