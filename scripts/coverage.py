@@ -38,7 +38,8 @@ BLOCKS = {
              "runners": [("calo/", "dv/calo/run_tests.py", "calo/calo_tb"),
                          ("calo_unit/", "dv/calo/unit/run_unit.py", "calo_unit")],
              "known": "dv/calo/run_tests.py",
-             "sources": ["rtl/*.sv", "rtl/*.svh", "rtl/*.f", "dv/calo/tb/*",
+             "sources": ["rtl/*.sv", "rtl/*.svh", "rtl/*.f", "dv/calo/tb/*", "dv/tb/tt_tb_random.svh",
+                         "dv/tb/tt_tb_errors.cpp",
                          "dv/calo/model/*.[ch]", "dv/calo/unit/*.sv", "dv/calo/unit/*.c",
                          "formal/*_sva.sv"]},
 }

@@ -144,7 +144,7 @@ module tt_calo_tb;
 
   // WATCHDOG AND ASSERTIONS
   always @(posedge clk_i) begin
-    if (tt_calo_tb_error_count() > 0 && !finished && error_count == 0) begin
+    if (tt_tb_error_count() > 0 && !finished && error_count == 0) begin
       fail("assertion failed (see the %Error line above)");
     end
     if (watchdog_cycles > 0 && cycle_count > watchdog_cycles) begin
@@ -169,7 +169,7 @@ module tt_calo_tb;
     void'($value$plusargs("MAX_ERRORS=%d", max_errors));
     verbose = $test$plusargs("VERBOSE");
     rng_seed(seed);
-    tt_calo_tb_error_limit(1000000);
+    tt_tb_error_limit(1000000);
     $display("TEST %s seed=%0d n_eta=%0d align_depth=%0d ring_depth=%0d hot_window_log2=%0d",
              test_name, seed, N_ETA, ALIGN_DEPTH, RING_DEPTH, HOT_WINDOW_LOG2);
     run_test();

@@ -116,7 +116,7 @@
         fail($sformatf("latency: link %0d frame carries ID %03h, crossing %0d (D %0d) has aligned ID %03h",
                        w, frame[27:16], source, delay, model_id));
       end
-      if (frame[15:0] != crc16_28(frame[43:16])) begin
+      if (frame[15:0] != crc16(140'(frame[43:16]), 28)) begin
         fail($sformatf("output link %0d frame %011h has a bad CRC", w, frame));
       end
     end

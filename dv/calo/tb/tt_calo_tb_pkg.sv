@@ -50,8 +50,8 @@ package tt_calo_tb_pkg;
   );
 
   // SIMULATOR ERROR COUNT
-  import "DPI-C" function void tt_calo_tb_error_limit(input int limit);
-  import "DPI-C" function int tt_calo_tb_error_count();
+  import "DPI-C" function void tt_tb_error_limit(input int limit);
+  import "DPI-C" function int tt_tb_error_count();
 
   // PAGE 0
   localparam int unsigned REG_ID = 'h0000;
@@ -147,24 +147,13 @@ package tt_calo_tb_pkg;
   endfunction
 
   // LINK FRAMES
-  // Bitwise CRC-16, polynomial 0x1021, seeded with 0xFFFF, message taken MSB first.
-  function automatic logic [15:0] crc16_140(logic [139:0] message);
+  // Bitwise CRC-16, polynomial 0x1021, seeded with 0xFFFF, over the low bits of the message, MSB
+  // first.
+  function automatic logic [15:0] crc16(logic [139:0] message, int unsigned bits);
     logic [15:0] crc;
     logic        feedback;
     crc = 16'hFFFF;
-    for (int i = 139; i >= 0; i--) begin
-      feedback = crc[15] ^ message[i];
-      crc = {crc[14:0], 1'b0};
-      if (feedback) crc = crc ^ CRC_POLY;
-    end
-    return crc;
-  endfunction
-
-  function automatic logic [15:0] crc16_28(logic [27:0] message);
-    logic [15:0] crc;
-    logic        feedback;
-    crc = 16'hFFFF;
-    for (int i = 27; i >= 0; i--) begin
+    for (int i = int'(bits) - 1; i >= 0; i--) begin
       feedback = crc[15] ^ message[i];
       crc = {crc[14:0], 1'b0};
       if (feedback) crc = crc ^ CRC_POLY;
@@ -173,43 +162,9 @@ package tt_calo_tb_pkg;
   endfunction
 
   function automatic logic [155:0] make_tower_frame(logic [127:0] payload, logic [11:0] xid);
-    return {payload, xid, crc16_140({payload, xid})};
+    return {payload, xid, crc16({payload, xid}, 140)};
   endfunction
 
-  // RANDOM NUMBERS
-  // A private xorshift generator keeps every test repeatable across simulator versions.
-  longint unsigned rng_state = 64'h9E3779B97F4A7C15;
-
-  function automatic void rng_seed(int unsigned seed);
-    rng_state = 64'h9E3779B97F4A7C15 ^ (64'(seed) * 64'hBF58476D1CE4E5B9);
-    if (rng_state == 0) rng_state = 1;
-    for (int i = 0; i < 8; i++) void'(rng_next());
-  endfunction
-
-  function automatic longint unsigned rng_next();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned rnd32();
-    return int'(rng_next() >> 16);
-  endfunction
-
-  // uniform in 0 to n-1
-  function automatic int unsigned rnd(int unsigned n);
-    if (n <= 1) return 0;
-    return int'((rng_next() >> 11) % 64'(n));
-  endfunction
-
-  function automatic int rnd_range(int lo, int hi);
-    if (hi <= lo) return lo;
-    return lo + int'(rnd(hi - lo + 1));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return rnd(100) < percent;
-  endfunction
+  `include "tt_tb_random.svh"
 
 endpackage
