@@ -9,10 +9,13 @@ set hold_uncertainty 20
 set clk_period 2778
 
 # PORT BUDGETS
+# An input assumes that its driver holds the old value for input_min after the clock edge. The
+# negative minimum output delay makes every output hold its old value for as long, so the budgets
+# compose where the output of one unit drives the input of another.
 set input_max 800
 set input_min 50
 set output_max 800
-set output_min 50
+set output_min -50
 set driving_cell BUFx2_ASAP7_75t_R
 set output_load 4
 

@@ -49,6 +49,8 @@ puts $report "macros $macros"
 puts $report "unrouted nets $unrouted"
 close $report
 
-report_checks -path_delay max -scenes WC -fields {fanout cap slew} -digits 1
-report_checks -path_delay min -scenes BC -fields {fanout cap slew} -digits 1
+foreach corner {WC BC} {
+  report_checks -path_delay max -scenes $corner -fields {fanout cap slew} -digits 1
+  report_checks -path_delay min -scenes $corner -fields {fanout cap slew} -digits 1
+}
 puts "Final timing written to $report_path"

@@ -92,12 +92,9 @@ def main():
         ("macros", f"{sta['macros']:.0f}"),
         ("core area (um2)", f"{core:.1f}"),
         ("die area (um2)", f"{die:.1f}"),
-        ("setup WC worst slack (ps)", f"{sta['setup WC worst slack']:.1f}"),
-        ("setup WC TNS (ps)", f"{sta['setup WC tns']:.1f}"),
-        ("hold BC worst slack (ps)", f"{sta['hold BC worst slack']:.1f}"),
-        ("hold BC TNS (ps)", f"{sta['hold BC tns']:.1f}"),
-        ("setup BC, hold WC worst slack (ps)",
-         f"{sta['setup BC worst slack']:.1f}, {sta['hold WC worst slack']:.1f}"),
+        *[(f"{check} {corner} worst slack, TNS (ps)",
+           f"{sta[f'{check} {corner} worst slack']:.1f}, {sta[f'{check} {corner} tns']:.1f}")
+          for check in ("setup", "hold") for corner in ("WC", "BC")],
         ("hold worst slack after global route, drop to BC (ps)",
          f"{route_hold:.1f}, {route_hold - sta['hold BC worst slack']:.1f}"),
         ("router DRC violations", f"{drc:.0f}"),
@@ -120,10 +117,10 @@ def main():
         failures.append(f"{sta['unrouted nets']:.0f} unrouted nets")
     if drc:
         failures.append(f"{drc:.0f} router DRC violations")
-    if sta["setup WC worst slack"] < 0:
-        failures.append("negative setup slack at WC")
-    if sta["hold BC worst slack"] < 0:
-        failures.append("negative hold slack at BC")
+    for check in ("setup", "hold"):
+        for corner in ("WC", "BC"):
+            if sta[f"{check} {corner} worst slack"] < 0:
+                failures.append(f"negative {check} slack at {corner}")
     for failure in failures:
         print(f"report_pnr: {args.design}: {failure}", file=sys.stderr)
     return 1 if failures else 0
