@@ -68,6 +68,25 @@ The APB requester signals are ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i
 ``pwdata_i[31:0]``, ``pstrb_i[3:0]`` and ``pprot_i[2:0]``. ``pprot_i`` is ignored. Link ``r`` is
 element ``r`` of ``link_valid_i`` and ``link_frame_i`` and carries row ``r`` of the grid.
 
+The timing of the ports rests on the budgets below, which are those of Tattler-TCU and which the
+logic that drives and takes them outside the block must meet. Every figure counts from the clock
+edge as it reaches the register beyond the port, which hangs on the same clock tree as the block's
+own registers.
+
+=========  ===================================================  ======================================
+Budget     Inputs other than ``clk_i``, ``rst_ni`` included     Outputs
+=========  ===================================================  ======================================
+delay      driven from a register clocked by ``clk_i`` through  reach the register beyond through at
+           at most 800 ps of logic after its clock edge         most 800 ps of logic before its next
+                                                                clock edge
+hold       old value held for at least 50 ps after that edge    old value held by the block for at
+                                                                least 50 ps after the clock edge
+drive      as by a ``BUFx2_ASAP7_75t_R`` cell                   into a load of at most 4 fF
+=========  ===================================================  ======================================
+
+The output hold is a minimum output delay of -50 ps, so that the budgets compose where an output
+of one block drives an input of another.
+
 Clock, crossings and phases
 ---------------------------
 
@@ -406,8 +425,9 @@ A configuration swap is raised at its due crossing, but no earlier than eight cr
 previous configuration swap. A swap due earlier stays pending and is raised at that crossing. In
 the phase-0 cycle of the raise crossing ``s`` the shadow values become the active configuration
 of aligned crossings ``s`` and later in every unit. The shadow values are those of the writes
-completed in crossings before ``s``. Shadow writes never wait. ``SNAP_AT`` works the same way,
-with its own spacing of eight crossings. ``PTR_RESET_AT`` and ``XID_LOAD_AT`` follow the same
+completed in crossings before ``s``. Shadow writes never wait, and a shadow register reads back
+the last value written, not the active one. ``SNAP_AT`` works the same way, with its own spacing
+of eight crossings. ``PTR_RESET_AT`` and ``XID_LOAD_AT`` follow the same
 distance and late rules but have no spacing, and use the value of the last write to ``EVT_RESET_VALUE`` or ``XID_LOAD_VALUE`` completed in a
 crossing before their raise. The request registers, ``EVT_RESET_VALUE``, ``XID_LOAD_VALUE``,
 ``TABLE_ADDR`` and ``IRQ_ENABLE`` are not shadowed.
@@ -495,11 +515,14 @@ the reset itself.
 Start-up access
 ---------------
 
-The lane tables are initialised in the start-up interval, so every ``TABLE_DATA`` access
-completed before ``STATUS.running`` reads one is refused with ``pslverr_o``, as an access to an
-unmapped address is: a read returns zero and a write has no effect. The plan of the block had the
-APB port answer nothing until the initialisation ends. We refuse instead, so that no access waits
-for the initialisation. Every other access is taken in the start-up interval, also in the first
+The lane tables are initialised in the start-up interval, so a ``TABLE_DATA`` access whose
+software slot lies in the start-up interval is refused with ``pslverr_o``, as an access to an
+unmapped address is: a read returns zero and a write has no effect. An access whose slot lies in
+crossing 255 completes in the phase-0 cycle of crossing 256 and is refused, although
+``STATUS.running`` already reads one in that cycle. Software that sets up its first table access
+only after ``STATUS.running`` reads one is never refused for this reason. The plan of the block
+had the APB port answer nothing until the initialisation ends. We refuse instead, so that no
+access waits for the initialisation. Every other access is taken in the start-up interval, also in the first
 cycle after reset ends.
 
 Access waits

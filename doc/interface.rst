@@ -69,6 +69,26 @@ Port                        Dir  Width               Description
 The APB requester signals are ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[15:0]``,
 ``pwdata_i[31:0]``, ``pstrb_i[3:0]`` and ``pprot_i[2:0]``. ``pprot_i`` is ignored.
 
+The timing of the ports rests on the budgets below, which the logic that drives and takes them
+outside the block must meet. Every figure counts from the clock edge as it reaches the
+register beyond the port, which hangs on the same clock tree as the block's own registers.
+
+=========  ===================================================  ======================================
+Budget     Inputs other than ``clk_i``, ``rst_ni`` included     Outputs
+=========  ===================================================  ======================================
+delay      driven from a register clocked by ``clk_i`` through  reach the register beyond through at
+           at most 800 ps of logic after its clock edge         most 800 ps of logic before its next
+                                                                clock edge
+hold       old value held for at least 50 ps after that edge    old value held by the block for at
+                                                                least 50 ps after the clock edge
+drive      as by a ``BUFx2_ASAP7_75t_R`` cell                   into a load of at most 4 fF
+=========  ===================================================  ======================================
+
+The block therefore delivers an output no later than 1,928 ps after its own clock edge, which is
+the 2,778 ps period less the output delay budget and the 50 ps setup uncertainty. The output hold
+is a minimum output delay of -50 ps, so that the budgets compose where the output of one unit
+drives the input of another.
+
 Clock, crossings and phases
 ---------------------------
 
@@ -302,7 +322,8 @@ Rule               Blocks an Initiate in slot ``n`` when
 =================  =====================================================================================
 token              no token is available (see Order of events)
 history            the history credit is used up (see Order of events, step 6)
-minimum gap        fewer than ``MIN_GAP`` slots without Initiate lie since the last Initiate
+minimum gap        fewer than ``MIN_GAP`` slots without Initiate lie since the last Initiate, and
+                   nothing before the first Initiate after reset
 bucket ``i``       ``BUCKETi_PERIOD != 0`` and the bucket level is ``>= BUCKETi_SIZE``
 run of four        slots ``n-1``, ``n-2`` and ``n-3`` all carry Initiates
 response           a response waits, and slots ``n-1`` and ``n-2`` both carry Initiates
@@ -387,8 +408,11 @@ valid               otherwise                                                   
 
 Valid responses and release markers share a 256-entry FIFO. ``s_axis_resp_tready_o`` and the
 return tready signals are low while the FIFO could not take what they might add, so no entry is
-ever lost. A valid response is issued as ``{command, DAQ command, mask, token, slot crossing ID}``
-in the first slot that has no Initiate and finds it at the head, in the order of acceptance.
+ever lost. While the FIFO holds at most 250 entries, counting the response and returns accepted
+and not yet appended, a response presented in a running crossing is accepted in that crossing or
+the next, and a return within three crossings. A valid response is issued as
+``{command, DAQ command, mask, token, slot crossing ID}`` in the first slot that has no
+Initiate and finds it at the head, in the order of acceptance.
 
 Order of events within a crossing
 ---------------------------------
@@ -502,9 +526,10 @@ raised at crossing ``c+1+d``. With ``d >= 2^31`` the request is late. It is then
 crossing ``c+1``, steps ``LATE_REQUESTS`` and sets the late-request sticky bit. A request can
 therefore be set at most 2^31-1 crossings ahead. Every crossing from the raised one on runs
 wholly under the new configuration in every unit, and the shadow values then become the active
-ones. A second write of a request register before its request is raised replaces the crossing.
-A request register reads back the last value written, also after the raise and when the request
-was late.
+ones. Shadow registers, ``FACTOR`` and the action entries read back the last value written, not
+the active one. A second write of a request register before its request is raised replaces the
+crossing. A request register reads back the last value written, also after the raise and when
+the request was late.
 
 Three settings do not take effect with the aligned crossing ``s`` alone:
 
@@ -590,7 +615,8 @@ IRQ_STATUS           the bits set by the events of crossings before ``q-1`` and 
 
 Before crossing 0, ``XNUM`` and ``XID`` read zero. Reads of ``FREE_COUNT`` and ``ALLOCATED_COUNT``
 are refused before crossing 1024 (see Start-up access). A request register written before
-crossing 0 counts as written in crossing 0.
+crossing 0 counts as written in crossing 0, so a late value (such as 0 or 0xFFFFFFFF) is raised at
+crossing 1.
 
 =============  ================  ==============================================================
 STATUS bit     Name              Reads one
@@ -623,7 +649,7 @@ together at phase 0 of crossing ``q+2``, which leaves every unit a crossing to r
 write of one clears a bit from the next cycle on, except a bit that is set in the cycle of the
 write, which stays set. ``irq_o`` is registered: in every cycle it is the OR of ``IRQ_STATUS AND
 IRQ_ENABLE`` as a read completed in the previous cycle would have returned them, and it is low
-during reset.
+during reset. A write of ``IRQ_ENABLE`` applies from the cycle after it completes.
 
 ====  ==================  ===========================================  ==============================
 Bit   Fault               Counters                                     Handled in port crossing
@@ -669,8 +695,8 @@ tables, in the start-up interval. Until ``STATUS.running`` reads one, every acce
 to an unmapped address does, a read returns zero, and a write has no effect. Whether an access is
 refused follows from the cycle in which it completes, so an access that completes in port crossing
 1024 or later is taken. Software therefore polls ``STATUS.running`` before its first access to
-these pages. Every other access is taken in the start-up interval, within the waits given in
-Access waits.
+these pages. Every other access is taken from the first cycle after reset, also before the phase
+lock, within the waits given in Access waits.
 
 Access waits
 ------------
@@ -687,8 +713,10 @@ swap counts from there.
 =====================================================  =======  ==============================================
 Access                                                 Cycles   Waits for
 =====================================================  =======  ==============================================
-refused access (start-up, unmapped, misaligned,        2        nothing, decided in ``tt_regs``
-partial ``pstrb_i``, read-only page-0 word)
+refused access (start-up, misaligned, partial          2        nothing, decided in ``tt_regs``
+``pstrb_i``, unmapped or read-only page-0 word)
+unmapped address of pages 1 to 7                                the unit of its page, which refuses it within
+                                                                the longest wait of that page's registers
 page-0 read                                            5        the read slot, phases 1 to 7
 page-0 write other than the rows below, request        7        the write slot, phases 0 to 4
 registers other than ``SWAP_AT`` and ``SNAP_AT``
@@ -699,8 +727,12 @@ write
 ``SNAP_AT`` write, ``RAW`` or ``ACCEPTED`` low-word    576      the end of a snapshot copy
 read
 page 1 (link receiver)                                 10       the link unit's answer, phases 0 to 3
-staging words, ``GLITCHES`` read                       17       a row request before it
-``ROW_READ``                                           23       the next phase-0 slot of the class RAMs
+staging words                                          17       a row request before it
+``GLITCHES`` read                                      19       a row request before it and the phase-0 slot
+                                                                of the counter RAM
+``ROW_READ``                                           24       a row request before it and the next phase-0
+                                                                slot of the class RAMs that no bank flip
+                                                                takes
 other page-3 reads                                     4        nothing
 ``RECLAIM`` write                                      576      room in the response FIFO
 other page-4 accesses                                  7        the token unit's answer, phases 1 to 6
@@ -763,7 +795,8 @@ Register map
 
 Addresses are byte addresses of 32-bit registers. Access types: RW read-write, RO read-only,
 WO write-only (reads return 0), W1C write one to clear, RC read pops. "Shadow" registers take
-effect at a configuration swap. Counters read their snapshot copies.
+effect at a configuration swap. Counters read their snapshot copies. Bits outside a register's
+listed fields are ignored on writes and read as zero.
 
 Page 0, control and configuration (``0x0000``)
 '''''''''''''''''''''''''''''''''''''''''''''''
@@ -879,7 +912,8 @@ Page 4, tokens (``0x4000``)
 Offset     Name                Access  Reset  Content
 =========  ==================  ======  =====  ===============================================
 0x000      RECLAIM             WO             return format, processed as source 3
-0x004      STALE               RC      0      [31] valid, [23:12] token, [11:0] crossing ID
+0x004      STALE               RC      0      [31] valid, [23:12] token, [11:0] crossing ID,
+                                                zero when the stale FIFO is empty
 0x008      FREE_COUNT          RO      0      live count of free tokens
 0x00C      ALLOCATED_COUNT     RO      N      live count of allocated tokens (token 0 included)
 0x100+4s   RET_VALID[s]        RO      0      counter, s = 0 Level-1, 1 Level-2, 2 DAQ, 3 reclaim

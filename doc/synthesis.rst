@@ -2,8 +2,9 @@ Synthesis and timing
 ====================
 
 Tattler-TCU is synthesized with the stock OpenROAD flow for ASAP7 and timed at 360 MHz
-(2,778 ps). Setup is checked at the slow corner (WC, the SS Liberty files) and hold at the fast
-corner (BC, the FF Liberty files), with the Liberty views of the RAM macros added to both.
+(2,778 ps) at the slow corner (WC, the SS Liberty files) and the fast corner (BC, the FF Liberty
+files), with the Liberty views of the RAM macros added to both. The layouts are checked for setup
+and hold at both corners, and the netlist of ``make synth`` for setup at WC and hold at BC.
 
 The block is synthesized whole at the default size (16 channels, 64 classes, 4,096 tokens,
 alignment depth 32) and at the reduced size (4 channels, 16 classes, 256 tokens, alignment
@@ -59,13 +60,13 @@ netlist, a report, a section or a figure is missing, when a line of the cell sta
 parse or a path has no slack, when the units do not add up to the totals of the design hierarchy,
 and when a timing report is older than the netlist.
 
-``syn/report_pnr.py`` prints the figures of section "Layout results", with setup at BC and hold
-at WC beside them. It fails when:
+``syn/report_pnr.py`` prints the figures of section "Layout results", with the worst slack and
+total negative slack of setup and of hold at WC and at BC. It fails when:
 
 * the layout, a report, a stage log, an elapsed time or a figure of the final metrics is missing,
   a line of ``6_tt_sta.txt`` does not parse, or ``6_tt_sta.txt`` is older than ``6_final.odb``
 * a net is unrouted or the detailed router left a DRC violation
-* the setup slack at WC or the hold slack at BC is negative
+* a setup or hold slack is negative at WC or at BC
 * the worst slack of a check over both corners differs by more than 0.5 ps from the flow's final
   metrics, which would mean that the two timing runs did not time the same layout
 * the unit has more than 40,000 standard cells, the layout size that the requirements allow.
@@ -88,15 +89,22 @@ hold uncertainty            20 ps                         the skew of the propag
                                                           variation that the corners do not model
 port clock ``clk_ports``    virtual, source latency       the registers beyond the ports hang on the same clock tree
                             150 ps
-input and output delay      800 ps max, 50 ps min, every  assumed budget of the logic beyond the port
-                            port and ``rst_ni``
+input delay                 800 ps max, 50 ps min, every  assumed budget of the logic beyond the port
+                            input and ``rst_ni``
+output delay                800 ps max, -50 ps min,       assumed budget of the logic beyond the port, and every
+                            every output                  output holds its old value as long as an input assumes
 input driving cell          ``BUFx2_ASAP7_75t_R``         assumed driver beyond the port
 output load                 4 fF                          assumed load beyond the port
 ==========================  ============================  ============================================================
 
-The interface specification gives no port budgets. We assume that the logic beyond a port uses at
-most 800 ps of the cycle and holds its outputs for at least 50 ps, which leaves 1,128 ps for a
-combinational path from an input to an output.
+Both interface specifications state these budgets in their section "Ports". The logic beyond a
+port uses at most 800 ps of the cycle, which leaves 1,128 ps for a combinational path from an
+input to an output. Every input assumes that its driver holds the old value for 50 ps after the
+clock edge. The minimum output delay is negative so that every output holds its old value that
+long plus the hold uncertainty, and the budgets of two units then compose where an output of one
+drives an input of the other. A positive one would relax the hold check of an output instead (at
++50 ps an output could change 30 ps before the capture edge). The hold repair pads every output
+that is driven too early.
 
 The budgets count from the clock as it reaches a register beyond the port, not from ``clk_i``,
 because that register hangs on the same clock tree and sees the same insertion delay. A launch at
@@ -125,7 +133,7 @@ Setting (``syn/config.mk``)     Value                   Reason
 ``ADDER_MAP_FILE``              empty                   adders go through ABC with the other logic. No comparison with
                                                         the platform's adder map is recorded
 ``VERILOG_DEFINES``             ``TT_RAM_MACROS``       large arrays become fakeram macros
-``CORNER``, ``CORNERS``         WC, then WC and BC      setup at WC, hold at BC
+``CORNER``, ``CORNERS``         WC, then WC and BC      setup and hold at both corners
 ``GDS_ALLOW_EMPTY``             ``fake.*``              the fakeram macros have no GDS
 ``MACRO_PLACE_HALO``            2 µm by 2 µm            the halo of the macro placer
 ``MACRO_PLACE_HALO``            8 µm by 2 µm            all pins of a ``fakeram7_64x256`` are on one edge, and at 2 µm
@@ -301,7 +309,7 @@ Tattler-CALO
 ------------
 
 Tattler-CALO, the calorimeter clustering and jet trigger, is synthesized with the flow, constraints
-and settings of Tattler-TCU: the same clock, port budgets, corners (setup at WC, hold at BC), RAM
+and settings of Tattler-TCU: the same clock, port budgets, corners (WC and BC), RAM
 macro kinds and ``syn/sta.tcl`` timing. ``make synth SYNTH_TOP=tattler_calo`` selects it.
 ``syn/config.mk`` gives a top named ``tattler_calo`` or ``tt_calo_*`` the file list
 ``rtl/tattler_calo.f`` and the build macros of ``tt_calo_pkg``, and leaves every setting of
