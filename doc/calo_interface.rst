@@ -532,63 +532,88 @@ No access waits longer than 14 cycles. The table gives the longest wait of each 
 in cycles from its setup cycle (``psel_i`` high, ``penable_i`` low) to the cycle in which
 ``pready_o`` is high, so the shortest possible wait is one cycle.
 
-=====================================================  =======  ===================================
-Access                                                 Cycles   Waits for
-=====================================================  =======  ===================================
-refused access (unmapped, misaligned, partial          2        nothing
-``pstrb_i``, read-only register)
-page 0                                                 3        nothing
-pages 1 to 4 other than ``TABLE_DATA``                 4        the unit's answer
-``TABLE_DATA``, taken or refused                       14       the lane's software slot
-=====================================================  =======  ===================================
+.. list-table::
+   :header-rows: 1
+   :widths: 53 7 35
+
+   * - Access
+     - Cycles
+     - Waits for
+   * - refused access (unmapped, misaligned, partial ``pstrb_i``, read-only register)
+     - 2
+     - nothing
+   * - page 0
+     - 3
+     - nothing
+   * - pages 1 to 4 other than ``TABLE_DATA``
+     - 4
+     - the unit's answer
+   * - ``TABLE_DATA``, taken or refused
+     - 14
+     - the lane's software slot
 
 A refused read returns zero.
 
 Errors
 ------
 
-=================================================  ============================================
-Case                                               Outcome
-=================================================  ============================================
-bad CRC                                            frame discarded, CRC counter, sticky bit
-slip (second frame, new offset, outside window,    frame discarded or written as above, slip
-slot written)                                      counter, sticky bit
-missing frame                                      link invalid, towers zero, link-status bit,
-                                                   counter, sticky bit
-hot tower                                          flag, optional automatic mask, counter,
-                                                   sticky bit
-fall of ``OUT_DELAY``                              oldest crossings dropped, counter, sticky bit
-record not held                                    header beat alone, counter, sticky bit
-strobe in a wrong phase                            ignored, timing counter, sticky bit
-request 2^31 or more crossings ahead (late)        raised in the next crossing allowed, counter,
-                                                   sticky bit
-table write to an unmasked tower after the start   ``pslverr_o``, nothing written
-unmapped address, write to a read-only register,   ``pslverr_o``, nothing written
-write with ``pstrb_i`` not all ones
-=================================================  ============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 49 44
+
+   * - Case
+     - Outcome
+   * - bad CRC
+     - frame discarded, CRC counter, sticky bit
+   * - slip (second frame, new offset, outside window, slot written)
+     - frame discarded or written as above, slip counter, sticky bit
+   * - missing frame
+     - link invalid, towers zero, link-status bit, counter, sticky bit
+   * - hot tower
+     - flag, optional automatic mask, counter, sticky bit
+   * - fall of ``OUT_DELAY``
+     - oldest crossings dropped, counter, sticky bit
+   * - record not held
+     - header beat alone, counter, sticky bit
+   * - strobe in a wrong phase
+     - ignored, timing counter, sticky bit
+   * - request 2^31 or more crossings ahead (late)
+     - raised in the next crossing allowed, counter, sticky bit
+   * - table write to an unmasked tower after the start
+     - ``pslverr_o``, nothing written
+   * - unmapped address, write to a read-only register, write with ``pstrb_i`` not all ones
+     - ``pslverr_o``, nothing written
 
 Requests that meet
 ------------------
 
-================================================  ==============================================================
-Meeting                                           Outcome
-================================================  ==============================================================
-table write and a look-up of the same tower       the write uses the software slot, and the look-ups of aligned
-                                                  crossing ``b`` and later see it
-table write and a swap that unmasks the tower     refused when the tower is unmasked for aligned crossing ``b-1``
-                                                  or ``b``
-automatic-mask clear and a window end             the window end's bits stay set
-readout request and the stage-L write of its      NOT_HELD, the slot is marked before any column word is written
-slot
-readout request and a crossing still in the       NOT_HELD until the header is complete (``j + 5 <= q``)
-pipeline
-two requests for one event address                each is answered, in order, by its own read
-pointer reset between a crossing and its request  the newest crossing in the slot decides, so a request for an
-                                                  address held by an older crossing is NOT_HELD
-swap, snapshot and pointer reset on one crossing  all three act on that crossing
-swap that changes ``OUT_DELAY``                   rise inserts crossings without a frame, fall drops and counts
-two swaps less than eight crossings apart         the second is raised eight crossings after the first
-================================================  ==============================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 48 62
+
+   * - Meeting
+     - Outcome
+   * - table write and a look-up of the same tower
+     - the write uses the software slot, and the look-ups of aligned crossing ``b`` and later see it
+   * - table write and a swap that unmasks the tower
+     - refused when the tower is unmasked for aligned crossing ``b-1`` or ``b``
+   * - automatic-mask clear and a window end
+     - the window end's bits stay set
+   * - readout request and the stage-L write of its slot
+     - NOT_HELD, the slot is marked before any column word is written
+   * - readout request and a crossing still in the pipeline
+     - NOT_HELD until the header is complete (``j + 5 <= q``)
+   * - two requests for one event address
+     - each is answered, in order, by its own read
+   * - pointer reset between a crossing and its request
+     - the newest crossing in the slot decides, so a request for an address held by an older
+       crossing is NOT_HELD
+   * - swap, snapshot and pointer reset on one crossing
+     - all three act on that crossing
+   * - swap that changes ``OUT_DELAY``
+     - rise inserts crossings without a frame, fall drops and counts
+   * - two swaps less than eight crossings apart
+     - the second is raised eight crossings after the first
 
 Register map
 ------------

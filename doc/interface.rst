@@ -561,24 +561,36 @@ software reads. Counters keep running. ``RAW``, ``ACCEPTED``, ``MB_RAW``, ``MB_A
 counter counts events of one kind of crossing, and the snapshot holds the events of the crossings
 before a boundary:
 
-=================================================================  ======================  ===========
-Counters                                                           Event crossing          Holds
-=================================================================  ======================  ===========
-CRC_ERRORS, SLIPS                                                  port crossing of the    ``< s``
-                                                                   frame
-MISSING, HOT_EVENTS, STUCK_EVENTS                                  aligned crossing        ``< s``
-GLITCHES                                                           port crossing of the    ``< s``
-                                                                   sample
-RAW, ACCEPTED, MB_RAW, MB_ACCEPTED, INPUT_COUNT, INITIATES,        aligned crossing        ``< s``
-BUSY_SUPPRESSED, every VETO counter
-RET_VALID, RET_UNKNOWN, RET_DUPLICATE, RESP_VALID, RESP_BAD_CMD,   port crossing ``q`` of  ``< s+3``
-RESP_BAD_TOKEN, STALE_FOUND, ABORTS, ACCEPTS                       the step that handles
-                                                                   it (slot ``q+1``)
-RECORDS_SENT                                                       port crossing of the    ``< s+3``
-                                                                   transfer
-TIMING_FAULTS, LATE_REQUESTS                                       port crossing of the    ``< s``
-                                                                   strobe or the write
-=================================================================  ======================  ===========
+.. list-table::
+   :header-rows: 1
+   :widths: 65 22 11
+
+   * - Counters
+     - Event crossing
+     - Holds
+   * - CRC_ERRORS, SLIPS
+     - port crossing of the frame
+     - ``< s``
+   * - MISSING, HOT_EVENTS, STUCK_EVENTS
+     - aligned crossing
+     - ``< s``
+   * - GLITCHES
+     - port crossing of the sample
+     - ``< s``
+   * - RAW, ACCEPTED, MB_RAW, MB_ACCEPTED, INPUT_COUNT, INITIATES, BUSY_SUPPRESSED, every VETO
+       counter
+     - aligned crossing
+     - ``< s``
+   * - RET_VALID, RET_UNKNOWN, RET_DUPLICATE, RESP_VALID, RESP_BAD_CMD, RESP_BAD_TOKEN, STALE_FOUND,
+       ABORTS, ACCEPTS
+     - port crossing ``q`` of the step that handles it (slot ``q+1``)
+     - ``< s+3``
+   * - RECORDS_SENT
+     - port crossing of the transfer
+     - ``< s+3``
+   * - TIMING_FAULTS, LATE_REQUESTS
+     - port crossing of the strobe or the write
+     - ``< s``
 
 INITIATES, ABORTS and ACCEPTS of a snapshot at ``s`` therefore cover the slots up to and including
 slot ``s+3``. Reads of a snapshot counter wait while its snapshot is being copied. A read
@@ -710,85 +722,146 @@ high, so the shortest possible wait is one cycle. Waits that follow a swap or sn
 bounds of the busy bits in Live registers, and a write held from three crossings before a due
 swap counts from there.
 
-=====================================================  =======  ==============================================
-Access                                                 Cycles   Waits for
-=====================================================  =======  ==============================================
-refused access (start-up, misaligned, partial          2        nothing, decided in ``tt_regs``
-``pstrb_i``, unmapped or read-only page-0 word)
-unmapped address of pages 1 to 7                                the unit of its page, which refuses it within
-                                                                the longest wait of that page's registers
-page-0 read                                            5        the read slot, phases 1 to 7
-page-0 write other than the rows below, request        7        the write slot, phases 0 to 4
-registers other than ``SWAP_AT`` and ``SNAP_AT``
-``SWAP_AT``, shadow register, ``FACTOR``,              576      the end of a configuration swap and its bank
-``ACTION_CMD``, ``ACTION_MASK`` or ``ROW_WRITE``                copies
-write
-``ACTION_CMD`` or ``ACTION_MASK`` read                 576      the action-table bank copy after a swap
-``SNAP_AT`` write, ``RAW`` or ``ACCEPTED`` low-word    576      the end of a snapshot copy
-read
-page 1 (link receiver)                                 10       the link unit's answer, phases 0 to 3
-staging words                                          17       a row request before it
-``GLITCHES`` read                                      19       a row request before it and the phase-0 slot
-                                                                of the counter RAM
-``ROW_READ``                                           24       a row request before it and the next phase-0
-                                                                slot of the class RAMs that no bank flip
-                                                                takes
-other page-3 reads                                     4        nothing
-``RECLAIM`` write                                      576      room in the response FIFO
-other page-4 accesses                                  7        the token unit's answer, phases 1 to 6
-command counters, ``RESP_OCCUPANCY``                   5        nothing
-page 6 (history)                                       6        the history unit's answer
-``INPUT_COUNT``, ``LUMI_BIN`` high word                4        nothing
-``LUMI_BIN`` low word                                  26       the drain of the accumulation pipeline after a
-                                                                swap, or one scrub write
-class page in the start-up interval                    18       the class RAM initialisation after reset
-prescale page in the start-up interval                 66       the prescale initialisation after reset
-command page in the start-up interval                  134      the action-table initialisation after reset
-=====================================================  =======  ==============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 53 7 46
+
+   * - Access
+     - Cycles
+     - Waits for
+   * - refused access (start-up, misaligned, partial ``pstrb_i``, unmapped or read-only page-0 word)
+     - 2
+     - nothing, decided in ``tt_regs``
+   * - unmapped address of pages 1 to 7
+     - of its page
+     - the unit of its page, which refuses it within the longest wait of that page's registers
+   * - page-0 read
+     - 5
+     - the read slot, phases 1 to 7
+   * - page-0 write other than the rows below, request registers other than ``SWAP_AT`` and
+       ``SNAP_AT``
+     - 7
+     - the write slot, phases 0 to 4
+   * - ``SWAP_AT``, shadow register, ``FACTOR``, ``ACTION_CMD``, ``ACTION_MASK`` or ``ROW_WRITE``
+       write
+     - 576
+     - the end of a configuration swap and its bank copies
+   * - ``ACTION_CMD`` or ``ACTION_MASK`` read
+     - 576
+     - the action-table bank copy after a swap
+   * - ``SNAP_AT`` write, ``RAW`` or ``ACCEPTED`` low-word read
+     - 576
+     - the end of a snapshot copy
+   * - page 1 (link receiver)
+     - 10
+     - the link unit's answer, phases 0 to 3
+   * - staging words
+     - 17
+     - a row request before it
+   * - ``GLITCHES`` read
+     - 19
+     - a row request before it and the phase-0 slot of the counter RAM
+   * - ``ROW_READ``
+     - 24
+     - a row request before it and the next phase-0 slot of the class RAMs that no bank flip takes
+   * - other page-3 reads
+     - 4
+     - nothing
+   * - ``RECLAIM`` write
+     - 576
+     - room in the response FIFO
+   * - other page-4 accesses
+     - 7
+     - the token unit's answer, phases 1 to 6
+   * - command counters, ``RESP_OCCUPANCY``
+     - 5
+     - nothing
+   * - page 6 (history)
+     - 6
+     - the history unit's answer
+   * - ``INPUT_COUNT``, ``LUMI_BIN`` high word
+     - 4
+     - nothing
+   * - ``LUMI_BIN`` low word
+     - 26
+     - the drain of the accumulation pipeline after a swap, or one scrub write
+   * - class page in the start-up interval
+     - 18
+     - the class RAM initialisation after reset
+   * - prescale page in the start-up interval
+     - 66
+     - the prescale initialisation after reset
+   * - command page in the start-up interval
+     - 134
+     - the action-table initialisation after reset
 
 Errors
 ------
 
-=================================================  ============================================
-Case                                               Outcome
-=================================================  ============================================
-bad CRC                                            frame discarded, CRC counter, sticky bit
-slip (outside window, second frame, new offset)    frame discarded or written as above, slip
-                                                   counter, sticky bit
-missing frame                                      no-fire word, channel invalid, counter
-hot or stuck bit                                   flags, optional mask, counter, sticky bit
-busy glitch                                        line stays busy, counter, sticky bit
-unknown or duplicate return                        discarded, counter per port, sticky bit
-bad response command or token                      discarded, counter, sticky bit
-Initiate vetoed                                    Ignore or a response in the slot, counters
-strobe in a wrong phase                            ignored, timing counter, sticky bit
-request 2^31 or more crossings ahead (late)        raised in the next crossing, counter, sticky bit
-unmapped address, write to a read-only register,   ``pslverr_o`` with the access, nothing written
-write with ``pstrb_i`` not all ones, illegal
-action entry
-=================================================  ============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 49 44
+
+   * - Case
+     - Outcome
+   * - bad CRC
+     - frame discarded, CRC counter, sticky bit
+   * - slip (outside window, second frame, new offset)
+     - frame discarded or written as above, slip counter, sticky bit
+   * - missing frame
+     - no-fire word, channel invalid, counter
+   * - hot or stuck bit
+     - flags, optional mask, counter, sticky bit
+   * - busy glitch
+     - line stays busy, counter, sticky bit
+   * - unknown or duplicate return
+     - discarded, counter per port, sticky bit
+   * - bad response command or token
+     - discarded, counter, sticky bit
+   * - Initiate vetoed
+     - Ignore or a response in the slot, counters
+   * - strobe in a wrong phase
+     - ignored, timing counter, sticky bit
+   * - request 2^31 or more crossings ahead (late)
+     - raised in the next crossing, counter, sticky bit
+   * - unmapped address, write to a read-only register, write with ``pstrb_i`` not all ones, illegal
+       action entry
+     - ``pslverr_o`` with the access, nothing written
 
 Requests that meet
 ------------------
 
-================================================  ==============================================================
-Meeting                                           Outcome
-================================================  ==============================================================
-return of a token in the crossing it is issued    the return is processed a crossing later, against the issued
-                                                  token (Order of events, steps 1 and 3)
-two returns of one token in one crossing          the first accepted is valid, the second a duplicate
-return racing a reclaim of one token              whichever the arbiter accepted first is valid
-response and return of one token, one crossing    the response is processed first, so the return gets a marker
-Abort then return with responses queued           the marker keeps the token allocated until the Abort is issued
-stale scan and return of one token                the return is processed first (step 3 before step 5)
-issue and release of one token in one crossing    impossible: a token is issued only from the free list
-swap, snapshot or luminosity swap on a trigger    the flagged crossing and later use the new configuration, and
-crossing                                          the snapshot holds the counts of earlier crossings only
-two luminosity hits on one bin in a row           both are added (forwarding in the pipeline)
-APB access and a background copy on one table     the access waits until the copy has passed
-luminosity swap request and a running scrub       the write completes at once, and the swap is raised no
-                                                  earlier than 1024 crossings after the previous one
-================================================  ==============================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 48 62
+
+   * - Meeting
+     - Outcome
+   * - return of a token in the crossing it is issued
+     - the return is processed a crossing later, against the issued token (Order of events, steps 1
+       and 3)
+   * - two returns of one token in one crossing
+     - the first accepted is valid, the second a duplicate
+   * - return racing a reclaim of one token
+     - whichever the arbiter accepted first is valid
+   * - response and return of one token, one crossing
+     - the response is processed first, so the return gets a marker
+   * - Abort then return with responses queued
+     - the marker keeps the token allocated until the Abort is issued
+   * - stale scan and return of one token
+     - the return is processed first (step 3 before step 5)
+   * - issue and release of one token in one crossing
+     - impossible: a token is issued only from the free list
+   * - swap, snapshot or luminosity swap on a trigger crossing
+     - the flagged crossing and later use the new configuration, and the snapshot holds the counts
+       of earlier crossings only
+   * - two luminosity hits on one bin in a row
+     - both are added (forwarding in the pipeline)
+   * - APB access and a background copy on one table
+     - the access waits until the copy has passed
+   * - luminosity swap request and a running scrub
+     - the write completes at once, and the swap is raised no earlier than 1024 crossings after the
+       previous one
 
 Register map
 ------------

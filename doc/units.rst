@@ -162,21 +162,20 @@ of crossing ``q`` over ``q`` and ``q+1``, and sets them together at the end of `
 a phase outside its table fails the assertion ``fault_in_known_phase``, so a change to the latency
 of a source must come with a change to the table.
 
-=====================  ==================================  ==============================
-Fault                  Phases of the handling crossing     Phases of the next crossing
-=====================  ==================================  ==============================
-timing                 3 to 8                              0, 1
-late request           3 to 7
-CRC error, slip        5 to 8                              0 to 4
-missing frame          6
-hot, stuck bit                                             0
-busy glitch                                                2
-unknown, duplicate     5, 7
-return
-invalid response       6
-stale token                                                1
-the three vetoes                                           1
-=====================  ==================================  ==============================
+=========================  ==================================  ==============================
+Fault                      Phases of the handling crossing     Phases of the next crossing
+=========================  ==================================  ==============================
+timing                     3 to 8                              0, 1
+late request               3 to 7
+CRC error, slip            5 to 8                              0 to 4
+missing frame              6
+hot, stuck bit                                                 0
+busy glitch                                                    2
+unknown, duplicate return  5, 7
+invalid response           6
+stale token                                                    1
+the three vetoes                                               1
+=========================  ==================================  ==============================
 
 The live counts read through the register bus (free and allocated tokens, response FIFO and
 history queue occupancy) come from copies loaded at the end of each crossing, so a read returns
