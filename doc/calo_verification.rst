@@ -72,12 +72,16 @@ Test                  Stimulus and what it checks
                       crossing before their raise, requests before crossing 0, late requests,
                       sticky-bit clears in the cycle of a set, wrong-phase strobes, frames before
                       crossing 0
+``early_requests``    request and value registers written with 0, 0xFFFFFFFF and 1 before the
+                      locking strobe and between it and crossing 0, with ``XID``, ``XNUM`` and
+                      ``STATUS`` read in crossings 0 to 3 (every request raised at crossing 1)
 ``align_change``      ``ALIGN_LATENCY`` changed at swaps, and a crossing-ID load with a latency
                       change on one crossing
 ``hot_edges``         counts equal to ``HOT_LIMIT`` and one above, ``HOT_THRESHOLD`` 0, a tower hot in
                       two windows, clears just before, in and after a window end
 ``table_edges``       raw-value wrap, read after write, towers beyond the grid, refused writes that
-                      leave ``TABLE_ADDR`` alone, writes across the unmasking swap
+                      leave ``TABLE_ADDR`` alone, writes across the unmasking swap, accesses whose
+                      software slot is in crossing 255 (refused) or 256
 ``words_edges``       thresholds at 0 and at their maximum, total Et of 65,280, tied patches, a link
                       with all 16 towers masked
 ====================  ==========================================================================

@@ -43,6 +43,7 @@ TESTS = [
     ("readout_ptr", ["default", "small"], [1], 400),
     ("readout_reset", ["default", "small"], [1, 2], 400),
     ("regs_edges", ["default", "small"], [1], 300),
+    ("early_requests", ["default", "small"], [1, 2, 3], 300),
     ("align_change", ["default", "small"], [1, 2], 300),
     ("hot_edges", ["hot"], [1, 2], 400),
     ("table_edges", ["default", "small"], [1, 2], 400),

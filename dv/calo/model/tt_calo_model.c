@@ -721,10 +721,11 @@ static uint32_t status_word(int locked) {
   return s;
 }
 
-/* TABLE_DATA, completed in crossing b+1 for the software slot of crossing b */
+/* TABLE_DATA, completed in crossing b+1 for the software slot of crossing b. An access whose
+   slot lies in the start-up interval is refused, also when it completes in crossing 256. */
 static int table_access(int write, uint32_t data, int *read_data) {
-  if (m.q < INIT_XINGS) return 1;
   long long b = m.q - 1;
+  if (b < INIT_XINGS) return 1;
   int tower = (int)((m.table_addr >> 8) & 0xFFu);
   int raw = (int)(m.table_addr & 0xFFu);
   int exists = tower < 16 * m.n_eta;

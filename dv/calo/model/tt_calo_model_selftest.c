@@ -651,6 +651,69 @@ static void test_table(void) {
   CHECK(tb.out[330].words[5] == 0, "masked tower reads zero");
 }
 
+/* TABLE ACCESS AT THE END OF THE START-UP INTERVAL */
+static void hook_startup_slot(int phase) {
+  int data = -1;
+  if (tb.now == 255 && phase == 3) write_ok(phase, TT_CALO_TABLE_ADDR, 0x0207);
+  if (tb.now == 256 && phase == 0) {
+    CHECK(tt_calo_model_apb_write(phase, TT_CALO_TABLE_DATA, 99, 0xF) == 1,
+          "table write with its slot in crossing 255 refused in crossing 256");
+    CHECK(tt_calo_model_apb_read(phase, TT_CALO_TABLE_DATA, &data) == 2 && data == 0,
+          "table read with its slot in crossing 255 refused");
+    CHECK(read_ok(phase + 2, TT_CALO_TABLE_ADDR) == 0x0207, "refused access does not step");
+  }
+  if (tb.now == 257 && phase == 0) {
+    CHECK(tt_calo_model_apb_write(phase, TT_CALO_TABLE_DATA, 99, 0xF) == 0,
+          "table write with its slot in crossing 256 taken");
+    CHECK(tt_calo_model_table(2, 7) == 99, "entry written in crossing 257");
+  }
+}
+
+static void test_startup_slot(void) {
+  start(16, 16, 256, 16);
+  tb.hook = hook_startup_slot;
+  run_to(258);
+}
+
+/* REQUESTS BEFORE CROSSING 0 */
+static void test_early_requests(void) {
+  static const uint32_t values[3] = {0u, 0xFFFFFFFFu, 1u};
+  for (int k = 0; k < 3; k++) {
+    start(16, 16, 256, 16);
+    uint32_t v = values[k];
+    write_ok(-1, TT_CALO_EVT_RESET_VALUE, v);
+    write_ok(-1, TT_CALO_XID_LOAD_VALUE, v);
+    write_ok(-1, TT_CALO_SNAP_AT, 40); /* replaced below */
+    write_ok(-1, TT_CALO_SWAP_AT, v);
+    write_ok(-1, TT_CALO_SNAP_AT, v);
+    write_ok(-1, TT_CALO_PTR_RESET_AT, v);
+    write_ok(-1, TT_CALO_XID_LOAD_AT, v);
+    uint32_t pending = TT_CALO_STATUS_SWAP_PENDING | TT_CALO_STATUS_SNAP_PENDING |
+                       TT_CALO_STATUS_PTR_RESET_PENDING | TT_CALO_STATUS_XID_LOAD_PENDING;
+    CHECK(read_ok(-1, TT_CALO_STATUS) == (TT_CALO_STATUS_LOCKED | pending),
+          "requests pending before crossing 0, value 0x%08x", v);
+    run_to(0);
+    uint32_t status0 = read_ok(8, TT_CALO_STATUS);
+    uint32_t xid0 = read_ok(8, TT_CALO_XID);
+    run_to(1);
+    uint32_t status1 = read_ok(0, TT_CALO_STATUS);
+    uint32_t xid1 = read_ok(2, TT_CALO_XID);
+    run_to(2);
+    uint32_t xid2 = read_ok(2, TT_CALO_XID);
+    uint32_t expected1 = (v & 0xFFFu) | (v & 0xFFFFu) << 16;
+    uint32_t expected2 = ((v + 1u) & 0xFFFu) | ((v + 1u) & 0xFFFFu) << 16;
+    CHECK(status0 == (TT_CALO_STATUS_LOCKED | pending), "still pending in crossing 0: 0x%x", status0);
+    CHECK(xid0 == 0, "XID in crossing 0 is zero: 0x%08x", xid0);
+    CHECK(status1 == (TT_CALO_STATUS_LOCKED | TT_CALO_STATUS_STARTED),
+          "every request raised at crossing 1: 0x%x", status1);
+    CHECK(xid1 == expected1, "XID in crossing 1 holds the loaded values: 0x%08x", xid1);
+    CHECK(xid2 == expected2, "XID in crossing 2: 0x%08x", xid2);
+    CHECK(read_ok(3, TT_CALO_LATE_REQUESTS) == 0 && read_ok(5, TT_CALO_IRQ_STATUS) == 0,
+          "late requests before crossing 0 are not counted");
+    CHECK(read_ok(6, TT_CALO_SWAP_AT) == v, "SWAP_AT reads back the last value written");
+  }
+}
+
 /* HOT TOWERS */
 static void hook_hot(int phase) {
   if (tb.now == 511 && phase == 8) write_ok(phase, TT_CALO_AUTO_MASK(2), 0xFFFF);
@@ -895,6 +958,8 @@ int main(void) {
   test_second_frame();
   test_spacing();
   test_table();
+  test_startup_slot();
+  test_early_requests();
   test_hot();
   test_hot_without_mask();
   test_sticky();

@@ -79,6 +79,7 @@ module tt_calo_tb;
 
   // TIMEBASE
   bit     locked = 1'b0;
+  longint lock_cycle = -1;  // cycle of the locking strobe
   int     phase = 0;
   longint q = -1;
   int     strobe_count = 0;

@@ -31,6 +31,7 @@
   } strobe_slot_t;
 
   strobe_slot_t forced_strobes[$];  // extra strobes in chosen cycles, in time order
+  longint       strobe_quiet_until = -1;  // no strobe up to this cycle while unlocked
   bit           early_frames = 1'b0;  // good frames on every link before crossing 0
 
   // REQUEST STREAM
@@ -262,6 +263,7 @@
              reset_hold);
     tt_calo_model_init(N_ETA, ALIGN_DEPTH, RING_DEPTH, HOT_WINDOW_LOG2);
     locked = 1'b0;
+    lock_cycle = -1;
     phase = 0;
     q = -1;
     latency_active = 12'd4;
@@ -319,7 +321,7 @@
       end
     end
     strobe_count = (strobe_count == PHASES - 1) ? 0 : strobe_count + 1;
-    bc_strobe_i = (strobe_count == 0);
+    bc_strobe_i = (strobe_count == 0) && (locked || cycle_count > strobe_quiet_until);
     if (locked && q >= 0 && strobe_count == 0 && missing_strobe_pct > 0 && chance(missing_strobe_pct)) begin
       bc_strobe_i = 1'b0;
       missing_strobes++;

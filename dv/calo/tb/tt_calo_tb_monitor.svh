@@ -24,6 +24,8 @@
   longint apb_reads_either = 0;
   longint apb_writes = 0;
   longint apb_refused = 0;
+  bit     apb_last_error = 1'b0;  // pslverr_o of the latest completed access
+  longint apb_last_cycle = -1;
   int     clear_wait = -1;  // of the latest AUTO_MASK write
   longint clear_meets = 0;  // AUTO_MASK writes whose clear falls in the cycle of a window end
   longint wait_checks = 0;
@@ -185,6 +187,8 @@
       apb_last_data = prdata_o;
     end
     apb_done_id = item.id;
+    apb_last_error = pslverr_o;
+    apb_last_cycle = cycle_count;
     apb_last_wait = wait_cycles;
     apb_last_phase = ph;
     apb_last_crossing = q;
@@ -331,6 +335,7 @@
       lock_now = !locked && bc_strobe_i;
       if (lock_now) begin
         locked = 1'b1;
+        lock_cycle = cycle_count;
         phase = 0;
         q = -1;
       end else if (locked && phase != strobe_count) begin

@@ -136,8 +136,8 @@ package tt_calo_tb_pkg;
   endfunction
 
   // Longest wait of an access, from the access waits table of the specification. A TABLE_DATA
-  // access refused in the start-up interval is given the table's own bound, because the table
-  // does not say whether such a refusal counts as a refused access.
+  // access refused in the start-up interval is refused in its software slot, so it keeps the
+  // bound of a table access.
   function automatic int unsigned access_wait_limit(bit write, logic [15:0] addr, logic [3:0] strb);
     if (!reg_mapped(addr)) return WAIT_REFUSED;
     if (write && (strb != 4'hF || reg_read_only(addr))) return WAIT_REFUSED;

@@ -487,6 +487,7 @@
       "readout_ptr": begin test_started = 1'b1; fork test_readout_ptr(); join_none end
       "readout_reset": begin test_started = 1'b1; fork test_readout_reset(); join_none end
       "regs_edges": begin test_started = 1'b1; fork test_regs_edges(); join_none end
+      "early_requests": begin test_started = 1'b1; fork test_early_requests(); join_none end
       "align_change": begin test_started = 1'b1; fork test_align_change(); join_none end
       "hot_edges": begin test_started = 1'b1; fork test_hot_edges(); join_none end
       "table_edges": begin test_started = 1'b1; fork test_table_edges(); join_none end

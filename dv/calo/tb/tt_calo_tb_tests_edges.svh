@@ -193,6 +193,220 @@
     end_test();
   endtask
 
+  // REQUESTS BEFORE CROSSING 0
+  // A request written before crossing 0 counts as written in crossing 0, so each one here is due
+  // at crossing 1, whether its value is late (0, 0xFFFFFFFF) or not (1).
+  localparam int unsigned EARLY_REGS[6] = '{
+      REG_SWAP_AT, REG_SNAP_AT, REG_PTR_RESET_AT, REG_XID_LOAD_AT, REG_EVT_RESET_VALUE,
+      REG_XID_LOAD_VALUE};
+  localparam int unsigned EARLY_PENDING[4] = '{2, 4, 8, 9};  // STATUS bits of the requests
+  localparam int unsigned EARLY_VALUE_EVT = 4;
+  localparam int unsigned EARLY_VALUE_XID = 5;
+
+  logic [31:0] early_value[6];  // last value written
+  bit          early_written[6];
+  bit          early_read_xid[4];  // crossings 0 to 3 with a read of XID
+  bit          early_read_status[4];
+  longint      early_checks = 0;
+
+  function automatic logic [31:0] early_fill(int fill);
+    case (fill)
+      0: return 32'h0;
+      1: return 32'hFFFF_FFFF;
+      2: return 32'h1;
+      default: begin
+        int pick;
+        pick = rnd(3);
+        return (pick == 0) ? 32'h0 : (pick == 1) ? 32'hFFFF_FFFF : 32'h1;
+      end
+    endcase
+  endfunction
+
+  // Expected from the specification for a read completed in crossing c (-1 before crossing 0).
+  function automatic logic [31:0] early_expected(int unsigned addr, longint c, bit was_locked);
+    logic [31:0] value;
+    value = '0;
+    case (addr)
+      REG_XNUM: if (c > 0) value = 32'(c);
+      REG_XID: begin
+        if (c >= 1) begin
+          value[11:0] = early_value[EARLY_VALUE_XID][11:0] + 12'(c - 1);
+          value[31:16] = early_value[EARLY_VALUE_EVT][15:0] + 16'(c - 1);
+        end
+      end
+      REG_STATUS: begin
+        value[ST_LOCKED] = was_locked;
+        if (c >= 1) value[ST_STARTED] = 1'b1;
+        else foreach (EARLY_PENDING[i]) value[EARLY_PENDING[i]] = early_written[i];
+      end
+      REG_EVT_RESET_VALUE: value = {16'h0, early_value[EARLY_VALUE_EVT][15:0]};
+      REG_XID_LOAD_VALUE: value = {20'h0, early_value[EARLY_VALUE_XID][11:0]};
+      REG_SWAP_AT: value = early_value[0];
+      REG_SNAP_AT: value = early_value[1];
+      REG_PTR_RESET_AT: value = early_value[2];
+      REG_XID_LOAD_AT: value = early_value[3];
+      default: ;  // IRQ_STATUS and LATE_REQUESTS stay zero in the start-up interval
+    endcase
+    return value;
+  endfunction
+
+  task automatic early_write(int index, logic [31:0] data);
+    int id;
+    id = apb_write(EARLY_REGS[index], data);
+    while (apb_done_id < id) @(negedge clk_i);
+    early_written[index] = 1'b1;
+  endtask
+
+  task automatic early_check(int unsigned addr);
+    logic [31:0] value;
+    logic [31:0] expected;
+    longint      c;
+    bit          was_locked;
+    read_now(addr, value);
+    c = apb_last_crossing;
+    was_locked = lock_cycle >= 0 && apb_last_cycle > lock_cycle;
+    expected = early_expected(addr, c, was_locked);
+    early_checks++;
+    if (apb_last_error || value !== expected) begin
+      fail($sformatf("read of %04h completed in crossing %0d phase %0d: the specification gives %08h, seen %08h pslverr %b",
+                     addr, c, apb_last_phase, expected, value, apb_last_error));
+    end
+    if (c >= 0 && c < 4) begin
+      if (addr == REG_XID) early_read_xid[c] = 1'b1;
+      if (addr == REG_STATUS) early_read_status[c] = 1'b1;
+    end
+  endtask
+
+  // One reset: writes before the locking strobe, up to two between it and crossing 0, and reads
+  // in crossings 0 to 3.
+  task automatic early_round(int fill, bit first);
+    int     order[6];
+    int     late[$];
+    int     page0_wait;
+    int     room;
+    int     delay;
+    longint setup;
+    int     id;
+
+    // reset with the strobe held low
+    apb_idle();
+    if (!first) begin
+      strobe_quiet_until = cycle_count + 3 + 60 + rnd(9);
+      start_reset(rnd_range(1, 3));
+      while (rst_ni) @(negedge clk_i);
+      links_enabled = 1'b0;
+    end
+    apb_gap_pct = 0;
+    foreach (early_written[i]) early_written[i] = 1'b0;
+    foreach (early_read_xid[i]) begin
+      early_read_xid[i] = 1'b0;
+      early_read_status[i] = 1'b0;
+    end
+    foreach (order[i]) order[i] = i;
+    for (int i = 5; i > 0; i--) begin
+      int j;
+      int held;
+      j = rnd(i + 1);
+      held = order[i];
+      order[i] = order[j];
+      order[j] = held;
+    end
+
+    // before the locking strobe, some requests first with a far crossing
+    early_value[EARLY_VALUE_EVT] = (fill < 3) ? early_fill(fill) : rnd32();
+    early_value[EARLY_VALUE_XID] = (fill < 3) ? early_fill(fill) : rnd32();
+    for (int k = 0; k < 4; k++) early_value[k] = early_fill(fill);
+    page0_wait = 0;
+    for (int k = 2; k < 6; k++) begin
+      int i;
+      i = order[k];
+      if (i < 4 && chance(30)) early_write(i, 32'(rnd_range(2, 5000)));
+      early_write(i, early_value[i]);
+      if (apb_last_wait > page0_wait) page0_wait = apb_last_wait;
+    end
+
+    // The last write of a burst set up in cycle S completes in S + n(w+1) - 1, so n writes fit
+    // in the eight cycles between the locking strobe and crossing 0 when n(w+1) <= 7.
+    room = 7 / (page0_wait + 1);
+    if (room == 0) begin
+      fail($sformatf("a page-0 write takes %0d cycles, none fits before crossing 0", page0_wait));
+      return;
+    end
+    late.push_back(order[0]);
+    if (room >= 2 && chance(70)) late.push_back(order[1]);
+    else early_write(order[1], early_value[order[1]]);
+    foreach (late[i]) begin
+      if (late[i] < 4 && chance(50)) early_write(late[i], 32'(rnd_range(2, 5000)));
+    end
+    early_check(REG_STATUS);
+    early_check(REG_XNUM);
+    early_check(REG_XID);
+    if (lock_cycle >= 0) begin
+      fail("the accesses before the locking strobe ran past it");
+      return;
+    end
+
+    // after the locking strobe, before crossing 0
+    while (lock_cycle < 0) @(posedge clk_i);
+    delay = rnd(7 - late.size() * (page0_wait + 1) + 1);
+    setup = lock_cycle + 2 + delay;
+    while (cycle_count < setup - 1) @(posedge clk_i);
+    foreach (late[i]) id = apb_write(EARLY_REGS[late[i]], early_value[late[i]]);
+    while (apb_done_id < id) @(negedge clk_i);
+    if (apb_last_crossing >= 0) begin
+      fail($sformatf("the writes after the locking strobe completed in crossing %0d phase %0d",
+                     apb_last_crossing, apb_last_phase));
+      return;
+    end
+    foreach (late[i]) early_written[late[i]] = 1'b1;
+    $display("EARLY fill %0d: %0d writes after the locking strobe, setup %0d cycles after it, last completed %0d cycles after it",
+             fill, late.size(), setup - lock_cycle, apb_last_cycle - lock_cycle);
+
+    // crossings 0 to 3
+    for (longint c = 0; c < 4; c++) begin
+      wait_crossing(c);
+      if (q != c) continue;
+      if (c >= 2) repeat (rnd(3)) @(negedge clk_i);
+      if (chance(50)) begin
+        early_check(REG_XID);
+        early_check(REG_STATUS);
+      end else begin
+        early_check(REG_STATUS);
+        early_check(REG_XID);
+      end
+      if (q == c && phase < 5) early_check(REG_XNUM);
+    end
+    for (int c = 0; c < 2; c++) begin
+      if (!early_read_xid[c] || !early_read_status[c]) begin
+        fail($sformatf("no read of XID and STATUS completed in crossing %0d", c));
+      end
+    end
+    foreach (EARLY_REGS[i]) early_check(EARLY_REGS[i]);
+    early_check(REG_IRQ_STATUS);
+    early_check(REG_LATE_REQUESTS);
+    apb_gap_pct = 20;
+  endtask
+
+  task automatic test_early_requests();
+    payload_mode = PAYLOAD_RANDOM;
+    strobe_quiet_until = 60 + rnd(9);
+    for (int k = 0; k < 4; k++) early_round((int'(seed) + k) % 4, k == 0);
+    if (error_count > 0) return;
+
+    // the last round runs on
+    links_on();
+    void'(apb_write(REG_IRQ_ENABLE, 32'hFF));
+    program_thresholds(1'b1);
+    apb_idle();
+    swap_soon();
+    wait_crossing(INIT_XINGS + 20);
+    for (int i = 0; i < 4; i++) request_crossing(q - 6 - i, q + i);
+    snapshot_and_read();
+    $display("FIGURE reads checked against the specification in crossings before 4: %0d",
+             early_checks);
+    end_test();
+  endtask
+
   // ALIGNMENT LATENCY CHANGES
   // Link 0 moves its lead for the frames presented in crossing s. That is a slip unless the read
   // of s forgot the tracked offsets.
@@ -406,6 +620,45 @@
     void'(apb_read(REG_TABLE_ADDR));
   endtask
 
+  // Every TABLE_DATA access completes in the crossing after its software slot, so one completed
+  // in crossing INIT_XINGS or earlier had its slot in the start-up interval and is refused.
+  longint startup_slot_refusals = 0;
+  longint startup_slot_taken = 0;
+
+  function automatic void check_startup_slot();
+    bit refuse;
+    refuse = apb_last_crossing <= INIT_XINGS;
+    if (apb_last_error !== refuse) begin
+      fail($sformatf("TABLE_DATA access completed in crossing %0d phase %0d: pslverr %b, expected %b",
+                     apb_last_crossing, apb_last_phase, apb_last_error, refuse));
+    end
+    if (apb_last_crossing == INIT_XINGS && refuse) startup_slot_refusals++;
+    if (apb_last_crossing == INIT_XINGS + 1 && !refuse) startup_slot_taken++;
+  endfunction
+
+  task automatic startup_slots();
+    int tower;
+    int setup_phase;
+    tower = rnd(16 * N_ETA);
+    setup_phase = (seed == 1) ? PHASES - 2 : (seed == 2) ? PHASES - 1 : rnd(PHASES);
+    void'(apb_write(REG_TABLE_ADDR, 32'((tower << 8) | rnd(256))));
+    apb_idle();
+    wait_crossing(INIT_XINGS - 3);
+    access_from(chance(50), REG_TABLE_DATA, rnd(256), cycle_of(INIT_XINGS - 1, setup_phase));
+    check_startup_slot();
+    for (int i = 0; i < 4; i++) begin
+      int id;
+      id = chance(50) ? apb_write(REG_TABLE_DATA, rnd(256)) : apb_read(REG_TABLE_DATA);
+      while (apb_done_id < id) @(negedge clk_i);
+      check_startup_slot();
+    end
+    void'(apb_read(REG_TABLE_ADDR));
+    apb_idle();
+    $display("FIGURE TABLE_DATA setup at phase %0d of crossing %0d: refused in crossing %0d: %0d, taken in crossing %0d: %0d",
+             setup_phase, INIT_XINGS - 1, INIT_XINGS, startup_slot_refusals, INIT_XINGS + 1,
+             startup_slot_taken);
+  endtask
+
   task automatic test_table_edges();
     int     tower;
     int     row;
@@ -417,6 +670,9 @@
     void'(apb_write(REG_IRQ_ENABLE, 32'hFF));
     program_thresholds(1'b0);
     apb_idle();
+
+    // software slots on either side of the end of the start-up interval
+    startup_slots();
 
     // before the first swap: raw-value wrap, read after write, the last towers
     wait_crossing(INIT_XINGS + 1);
