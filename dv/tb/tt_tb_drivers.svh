@@ -129,51 +129,111 @@
   bit          apb_wait_reported = 1'b0;
   int          apb_gap_pct = 30;
   longint      apb_setup_crossing = -1;  // of the latest access
+  logic [3:0]  apb_setup_strb = 4'hF;  // of the latest access
 
   // what the first cycle after a reset presented
   bit          release_apb = 1'b0;
   bit          release_stream = 1'b0;
 
   // ACCESS WAITS
-  // Longest wait of an access, in cycles from its setup cycle to its completing cycle.
-  // Longest wait of each kind of access, from the table of section "Access waits" of the
-  // interface specification
-  function automatic int access_wait_limit(bit write, logic [15:0] addr);
-    logic [3:0] page;
-    int         limit;
-    bit         startup;
-    page = addr[15:12];
-    startup = (q < INIT_XINGS);
-    case (page)
+  // Longest wait of each kind of access, in cycles from its setup cycle to its completing cycle,
+  // from the table of section "Access waits" of the interface specification.
+  localparam int unsigned REFUSED_WAIT = 2;  // refused before any unit sees it
+  localparam int unsigned PAGE0_READ_WAIT = 5;
+  localparam int unsigned PAGE0_WRITE_WAIT = 7;
+  localparam int unsigned LINK_WAIT = 10;
+  localparam int unsigned STAGING_WAIT = 17;  // behind a row request
+  localparam int unsigned GLITCHES_WAIT = 19;  // behind a row request, then the counter RAM slot
+  localparam int unsigned ROW_READ_WAIT = 24;  // behind a row request, then a class RAM slot no bank flip takes
+  localparam int unsigned PRESCALE_WAIT = 4;
+  localparam int unsigned TOKEN_WAIT = 7;
+  localparam int unsigned COUNTER_WAIT = 5;  // command counters and RESP_OCCUPANCY
+  localparam int unsigned HISTORY_WAIT = 6;
+  localparam int unsigned LUMI_WAIT = 4;  // INPUT_COUNT and LUMI_BIN high words
+  localparam int unsigned CLASS_INIT_WAIT = 18;  // class page in the start-up interval
+  localparam int unsigned PRESCALE_INIT_WAIT = 66;
+  localparam int unsigned ACTION_INIT_WAIT = 134;
+
+  function automatic bit page0_mapped(int unsigned word);
+    return word == REG_ID || word == REG_PARAMS || (word >= REG_STATUS && word <= REG_XID) ||
+           (word >= REG_SWAP_AT && word <= REG_XID_LOAD_VALUE) ||
+           word == REG_TIMING_FAULTS || word == REG_LATE_REQUESTS ||
+           (word >= REG_ALIGN_LATENCY && word <= REG_AGE_LIMIT) ||
+           (word >= REG_NOFIRE && word < REG_NOFIRE + 4 * MAX_CHANNELS) ||
+           (word >= REG_GROUP_MASK && word < REG_GROUP_MASK + 4 * N_BUSY_GROUPS);
+  endfunction
+
+  function automatic bit page0_read_only(int unsigned word);
+    return word == REG_ID || word == REG_PARAMS || word == REG_STATUS || word == REG_XNUM ||
+           word == REG_XID || word == REG_TIMING_FAULTS || word == REG_LATE_REQUESTS;
+  endfunction
+
+  function automatic bit token_mapped(int unsigned word);
+    return word <= REG_ALLOCATED_COUNT || word == REG_STALE_FOUND ||
+           (word >= REG_RET_VALID && word < REG_RET_VALID + 16) ||
+           (word >= REG_RET_UNKNOWN && word < REG_RET_UNKNOWN + 16) ||
+           (word >= REG_RET_DUPLICATE && word < REG_RET_DUPLICATE + 16);
+  endfunction
+
+  // An unmapped word of pages 1 to 7 is refused by the unit of its page, within the longest
+  // wait of that page. On pages 2 to 5 this is the swap or snapshot wait, which a write between
+  // the action table and the command counters can take, because it is held like an
+  // action-table write. The bound follows the cycle it is asked for, so a token or luminosity
+  // access that completes from crossing 1024 on gets the bound of a taken access.
+  function automatic int access_wait_limit(bit write, logic [15:0] addr, logic [3:0] strb = 4'hF);
+    int unsigned word;
+    int          limit;
+    bit          startup;
+    word = 32'(addr);
+
+    // Signed compare, because q is -1 before the lock and INIT_XINGS is unsigned.
+    startup = q < longint'(INIT_XINGS);
+
+    // refused in the register block
+    if (addr[1:0] != 2'd0 || (write && strb != 4'hF)) return REFUSED_WAIT;
+    if (startup && refused_until_running(addr)) return REFUSED_WAIT;
+
+    case (addr[15:12])
       4'd0: begin
-        if (!write) limit = 5;
-        else if (addr == 16'(REG_SWAP_AT) || addr == 16'(REG_SNAP_AT) ||
-                 addr >= 16'(REG_ALIGN_LATENCY))
+        if (!page0_mapped(word) || (write && page0_read_only(word))) limit = REFUSED_WAIT;
+        else if (!write) limit = PAGE0_READ_WAIT;
+        else if (word == REG_SWAP_AT || word == REG_SNAP_AT || word >= REG_ALIGN_LATENCY)
           limit = APB_WAIT_LIMIT;
-        else limit = 7;
+        else limit = PAGE0_WRITE_WAIT;
       end
-      4'd1: limit = 10;
+      4'd1: limit = LINK_WAIT;
       4'd2: begin
-        if (write && addr == 16'(REG_ROW_WRITE)) limit = APB_WAIT_LIMIT;
-        else if (addr == 16'(REG_ROW_READ)) limit = 23;
-        else limit = 17;
-        if (startup && limit < 18) limit = 18;
+        if (word <= REG_STAGE_ENABLE) limit = STAGING_WAIT;
+        else if (word == REG_ROW_WRITE) limit = write ? APB_WAIT_LIMIT : STAGING_WAIT;
+        else if (word == REG_ROW_READ) limit = ROW_READ_WAIT;
+        else if (word >= REG_GLITCHES && word < REG_GLITCHES + 4 * N_PARTITIONS)
+          limit = write ? STAGING_WAIT : GLITCHES_WAIT;
+        else limit = APB_WAIT_LIMIT;
+        if (startup && limit < CLASS_INIT_WAIT) limit = CLASS_INIT_WAIT;
       end
       4'd3: begin
-        if (write && addr < 16'(REG_RAW)) limit = APB_WAIT_LIMIT;
-        else if (!write && addr >= 16'(REG_RAW) && addr < 16'(REG_MB_RAW) && addr[2:0] == 3'd0)
-          limit = APB_WAIT_LIMIT;
-        else limit = 4;
-        if (startup && limit < 66) limit = 66;
+        if (word < REG_RAW) limit = write ? APB_WAIT_LIMIT : PRESCALE_WAIT;
+        else if (word < REG_MB_RAW)
+          limit = (!write && addr[2:0] == 3'd0) ? APB_WAIT_LIMIT : PRESCALE_WAIT;
+        else if (word < REG_MB_ACCEPTED + 8) limit = PRESCALE_WAIT;
+        else limit = APB_WAIT_LIMIT;
+        if (startup && limit < PRESCALE_INIT_WAIT) limit = PRESCALE_INIT_WAIT;
       end
-      4'd4: limit = (write && addr == 16'(REG_RECLAIM)) ? APB_WAIT_LIMIT : 7;
+      4'd4: begin
+        if (write && word == REG_RECLAIM) limit = APB_WAIT_LIMIT;
+        else if (token_mapped(word)) limit = TOKEN_WAIT;
+        else limit = APB_WAIT_LIMIT;
+      end
       4'd5: begin
-        limit = (addr < 16'(REG_INITIATES)) ? APB_WAIT_LIMIT : 5;
-        if (startup && limit < 134) limit = 134;
+        if (word >= REG_CMD_COUNTERS && word < REG_CMD_COUNTERS + 4 * N_CMD_COUNTERS)
+          limit = COUNTER_WAIT;
+        else if (word == REG_RESP_OCCUPANCY) limit = COUNTER_WAIT;
+        else limit = APB_WAIT_LIMIT;
+        if (startup && limit < ACTION_INIT_WAIT) limit = ACTION_INIT_WAIT;
       end
-      4'd6: limit = 6;
-      4'd7: limit = 4;
-      default: limit = (addr[2:0] == 3'd0) ? LUMI_BIN_WAIT : 4;
+      4'd6: limit = HISTORY_WAIT;
+      4'd7: limit = LUMI_WAIT;
+      default: limit = (addr[2:0] == 3'd0) ? LUMI_BIN_WAIT : LUMI_WAIT;
     endcase
     return limit;
   endfunction
@@ -182,25 +242,42 @@
   logic [15:0] wait_longest_addr = '0;
   bit          wait_longest_write = 1'b0;
   longint      wait_checks = 0;
+  int          wait_longest_of_limit[int];  // by the limit of the access
+  longint      wait_count_of_limit[int];
   longint      startup_refusals = 0;  // token and luminosity accesses refused before crossing 1024
 
   function automatic void check_access_wait(bit write, logic [15:0] addr, int cycles);
+    int limit;
     wait_checks++;
     if (cycles > wait_longest) begin
       wait_longest = cycles;
       wait_longest_addr = addr;
       wait_longest_write = write;
     end
-    if (cycles > access_wait_limit(write, addr)) begin
+    limit = access_wait_limit(write, addr, apb_setup_strb);
+    if (!wait_longest_of_limit.exists(limit)) begin
+      wait_longest_of_limit[limit] = 0;
+      wait_count_of_limit[limit] = 0;
+    end
+    wait_count_of_limit[limit]++;
+    if (cycles > wait_longest_of_limit[limit]) wait_longest_of_limit[limit] = cycles;
+    if (cycles > limit) begin
       fail($sformatf("APB %0s of 0x%04h completed %0d cycles after its setup, its limit is %0d",
-                     write ? "write" : "read", addr, cycles, access_wait_limit(write, addr)));
+                     write ? "write" : "read", addr, cycles, limit));
     end
   endfunction
 
   function automatic void print_wait_figure();
+    string line;
+    line = "";
+    foreach (wait_longest_of_limit[limit]) begin
+      line = {line, $sformatf(" %0d/%0d (%0d)", wait_longest_of_limit[limit], limit,
+                              wait_count_of_limit[limit])};
+    end
     $display("FIGURE APB waits: %0d accesses checked against their limit, longest %0d cycles from setup to completion (%0s of 0x%04h), %0d token or luminosity accesses refused before crossing %0d",
              wait_checks, wait_longest, wait_longest_write ? "write" : "read", wait_longest_addr,
              startup_refusals, INIT_XINGS);
+    $display("FIGURE APB waits by limit, longest/limit (accesses):%0s", line);
   endfunction
 
   // RESET CONTROL
@@ -535,6 +612,7 @@
     apb_wait = 0;
     apb_wait_reported = 1'b0;
     apb_setup_crossing = q;
+    apb_setup_strb = request.strb;
   endfunction
 
   function automatic void drive_apb();
@@ -552,12 +630,13 @@
             return;
           end
         end else begin
+          int limit;
           apb_wait++;
-          if (apb_wait >= access_wait_limit(apb_queue[0].write, apb_queue[0].addr) &&
-              !apb_wait_reported) begin
+          limit = access_wait_limit(apb_queue[0].write, apb_queue[0].addr, apb_setup_strb);
+          if (apb_wait >= limit && !apb_wait_reported) begin
             fail($sformatf("APB %0s of 0x%04h not completed %0d cycles after its setup, its limit is %0d",
                            apb_queue[0].write ? "write" : "read", apb_queue[0].addr, apb_wait,
-                           access_wait_limit(apb_queue[0].write, apb_queue[0].addr)));
+                           limit));
             apb_wait_reported = 1'b1;
           end
           return;
