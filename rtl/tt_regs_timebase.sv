@@ -90,6 +90,7 @@ module tt_regs_timebase
 
   // REQUESTS
   logic [    XNUM_BITS-1:0]                xnum_next_q;  // number of the next crossing
+  logic [    XNUM_BITS-1:0]                req_base_q;  // c+1 for a write in crossing c
   logic [    XNUM_BITS-1:0]                req_value_q;
   logic [   N_REQUESTS-1:0]                req_new_q;
   logic [   N_REQUESTS-1:0]                req_armed_q;
@@ -107,9 +108,10 @@ module tt_regs_timebase
   logic                                    lumi_open;
   logic                                    lumi_held_q;
 
-  assign req_ahead   = req_value_q - xnum_next_q;
+  assign req_ahead   = req_value_q - req_base_q;
   assign req_late    = req_ahead[XNUM_BITS-1];
   assign raise_check = locked_q && (phase_q == RAISE_PHASE);
+  // Crossings from the next one to the raise, counted like req_due and not from the write.
   assign swap_ahead  = req_at_q[REQ_SWAP] - xnum_next_q;
 
   always_comb begin
@@ -128,6 +130,16 @@ module tt_regs_timebase
     end
   end
 
+  // A write before crossing 0 counts as written in crossing 0, so the base starts at one and
+  // then copies the next crossing number, which is one from crossing 0 on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_base_q <= 'd1;
+    end else if (crossing_end) begin
+      req_base_q <= xnum_next_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_value_q <= '0;
@@ -140,8 +152,8 @@ module tt_regs_timebase
     end
   end
 
-  // Arm one cycle after the write, so the signed distance to the next crossing
-  // comes from registers. A late request is moved to the next crossing.
+  // Arm one cycle after the write, so the signed distance from the base crossing
+  // comes from registers. A late request is moved to the base crossing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_armed_q <= '0;
@@ -151,7 +163,7 @@ module tt_regs_timebase
       for (int unsigned r = 0; r < N_REQUESTS; r++) begin
         if (req_new_q[r]) begin
           req_armed_q[r] <= 1'b1;
-          req_at_q[r]    <= req_late ? xnum_next_q : req_value_q;
+          req_at_q[r]    <= req_late ? req_base_q : req_value_q;
         end else if (raise_check && req_hit[r]) begin
           req_armed_q[r] <= 1'b0;
         end
@@ -279,6 +291,8 @@ module tt_regs_timebase
   `TT_ASSERT(request_write_window, (|req_write_i) |-> (phase_q <= LAST_WRITE_PHASE))
   `TT_ASSERT(request_write_one_hot, $onehot0(req_write_i))
   `TT_ASSERT(arm_before_raise, (|req_new_q) |-> !raise_check)
+  `TT_ASSERT(request_base, req_base_q == (marker_q.valid ? marker_q.xnum + 1'b1 : 'd1))
+  `TT_ASSERT(no_raise_at_crossing_0, (crossing_end && !marker_q.valid) |-> (req_raise_q == '0))
   `TT_ASSERT(marker_steps, (crossing_end && marker_q.valid) |=> (marker_q.xnum == $past
                            (marker_q.xnum) + 1'b1))
   `TT_ASSERT(marker_holds, (locked_q && !crossing_end) |=> $stable(marker_q))
