@@ -48,6 +48,7 @@ File                          Content
 ``tt_tb_tests_closure.svh``   live registers from reset to crossing 0 and around their edges, a
                               luminosity bin past 2^32
 ``tt_tb_tests_requests.svh``  requests set 2^31 - 1 crossings ahead and late requests
+``tt_tb_tests_early.svh``     requests written before crossing 0 while the strobe is held low
 ``tt_tb_tests_rows.svh``      class rows never written since reset
 ``tt_tb_tests_access.svh``    luminosity swaps during the scrub, accesses in the start-up interval
 ``tt_tb_errors.cpp``          simulator error count, so an assertion failure ends with a verdict
@@ -175,7 +176,8 @@ Variant      Channels, classes, tokens, depth    Tests
 ``narrow``   4, 64, 4096, 32                     every test except ``rates``, ``lumi_wide``,
                                                  ``staging_latch``, ``xnum_wrap``,
                                                  ``rule_edges``, ``wait_worst``,
-                                                 ``rate_windows`` and ``long``, seed 1 only
+                                                 ``rate_windows``, ``early_requests`` and
+                                                 ``long``, seed 1 only
 ``wide``     16, 16, 256, 4                      as ``narrow``
 ``mid``      7, 24, 1024, 13                     ``smoke``, ``random``
 ===========  ==================================  ==========================================
@@ -297,6 +299,12 @@ Test                     Stimulus and what it checks
 ``far_request``          every request register written 2^31 - 1 crossings ahead (pending, not late),
                          then five crossings ahead, then 2^31 and more ahead, raised in the next
                          crossing as late with ``IRQ_STATUS`` bit 1 and ``LATE_REQUESTS`` stepping
+``early_requests``       the strobe held low for 60 cycles after reset while ``EVT_RESET_VALUE``,
+                         ``XID_LOAD_VALUE`` and the pointer-reset, ID-load, luminosity-swap and swap
+                         requests are written with 0 (seed 1), 0xFFFFFFFF (2), 1 (4) or 2 (5), or with
+                         ``PTR_RESET_AT`` written after the locking strobe (3). ``XID`` and ``STATUS``
+                         read in crossings 0 to 3 must also match the values of a write counted in
+                         crossing 0, so every late value is raised at crossing 1
 ``staging_latch``        ``ACTION_MASK`` written for one entry and committed by the command write of
                          another, a command read and a second mask write between the mask and command
                          writes, a refused command write in between, read-backs and Initiates after a
@@ -551,9 +559,10 @@ Features:
 * token and luminosity pages refused before crossing 1024 ("Start-up access"):
   ``startup_access``;
 * configuration applied at a programmed crossing ("Configuration shadowing and requests"):
-  ``shadow``, ``rates``, ``swaps``, ``meet``, ``far_request``, ``status_edges``;
+  ``shadow``, ``rates``, ``swaps``, ``meet``, ``far_request``, ``status_edges``,
+  ``early_requests``;
 * crossing ID and event address ("Crossing ID, event address and crossing markers"): ``reset``,
-  ``irq``, ``live_reads``, ``xnum_start``, every record;
+  ``irq``, ``live_reads``, ``xnum_start``, ``early_requests``, every record;
 * stream ports ("Ports"): every test, ``random``, ``history``, ``resp_bound``;
 * clock and strobe ("Clock, crossings and phases"): every test, ``links``, ``irq``;
 * reset alone and in mid-traffic ("Reset"): ``reset``, ``realign``, ``xnum_start``,
@@ -612,7 +621,8 @@ Known weaknesses
   model self-test derives its expected values from the same reading of the interface
   specification, section "Live registers", so a rule misread there would not be caught. The
   exceptions are ``XNUM`` and ``XID`` before crossing 0 and the ``STATUS`` bits other than the busy
-  bits, which ``xnum_start`` and ``status_edges`` also check by themselves. The phase tables by
+  bits, which ``xnum_start`` and ``status_edges`` also check by themselves, and ``XID`` and every
+  ``STATUS`` bit of crossings 0 to 3 in ``early_requests``. The phase tables by
   which ``tt_regs`` assigns each fault to its crossing are derived by hand from the source
   pipelines and guarded by the assertion ``fault_in_known_phase``.
 * Only ``live_reads`` reads the live registers at random cycles, with random clears of

@@ -364,6 +364,7 @@ TESTS = [
     ("rate_windows", ["default", "small"], [1], 300),
     ("interaction_classes", ["narrow", "wide"], [1], 300),
     ("counter_carry", ["default", "small"], [1], 300),
+    ("early_requests", ["default", "small"], [1, 2, 3, 4, 5], 300),
 ]
 
 LONG_TESTS = [

@@ -1271,6 +1271,53 @@ static void test_busy_early(void) {
         "first Initiate of the early-released partition: slots %d %d", slot_cmd(7283), slot_cmd(7284));
 }
 
+/* Request registers written before crossing 0 count as written in crossing 0. The cycle of the
+   locking strobe is phase 0, and the after-lock case writes PTR_RESET_AT two cycles later. */
+static void early_case(uint32_t value, int after_lock, int64_t raise) {
+  const uint32_t pending = TT_STATUS_SWAP_PENDING | TT_STATUS_LUMI_SWAP_PENDING | TT_STATUS_PTR_RESET_PENDING |
+                           TT_STATUS_XID_LOAD_PENDING;
+  const uint32_t raised = TT_STATUS_SWAP_BUSY | TT_STATUS_LUMI_BUSY | TT_STATUS_LUMI_TABLE;
+  start(4, 16, 256, 4);
+  for (int cycle = 0; cycle < 60; cycle++) tt_model_early_cycle(-1, 0);
+  write_ok(TT_EVT_RESET_VALUE, 0x1234);
+  write_ok(TT_XID_LOAD_VALUE, 0x777);
+  if (!after_lock) write_ok(TT_PTR_RESET_AT, value);
+  write_ok(TT_XID_LOAD_AT, value);
+  write_ok(TT_LUMI_SWAP_AT, value);
+  write_ok(TT_SWAP_AT, value);
+  for (int phase = 0; phase < 9; phase++) {
+    tt_model_early_cycle(phase, 0);
+    if (after_lock && phase == 2) write_ok(TT_PTR_RESET_AT, value);
+  }
+  for (int64_t q = 0; q < 4; q++) {
+    run_to(q);
+    uint32_t step = (uint32_t)(q - raise);
+    uint32_t xid = q < raise ? ((uint32_t)q << TT_XID_EVENT_SHIFT) | (uint32_t)q
+                             : ((0x1234u + step) << TT_XID_EVENT_SHIFT) | ((0x777u + step) & 0xFFFu);
+    uint32_t status = TT_STATUS_LOCKED | (q < raise ? pending : raised);
+    CHECK(read_ok(TT_XID) == xid, "requests %08x: XID %08x in crossing %lld, expected %08x", value,
+          read_ok(TT_XID), (long long)q, xid);
+    CHECK(read_ok(TT_STATUS) == status, "requests %08x: STATUS %08x in crossing %lld, expected %08x", value,
+          read_ok(TT_STATUS), (long long)q, status);
+  }
+  CHECK(read_ok(TT_SWAP_AT) == value && read_ok(TT_PTR_RESET_AT) == value, "requests %08x read back", value);
+
+  /* counted in crossing 0, so neither counted nor flagged as late */
+  run_to(1030);
+  snapshot_now();
+  CHECK(read_ok(TT_LATE_REQUESTS) == 0 && (read_ok(TT_IRQ_STATUS) & TT_IRQ_LATE_REQUEST) == 0,
+        "requests %08x: late requests %u, IRQ_STATUS %08x", value, read_ok(TT_LATE_REQUESTS),
+        read_ok(TT_IRQ_STATUS));
+}
+
+static void test_early_requests(void) {
+  early_case(0, 0, 1);
+  early_case(0xFFFFFFFFu, 0, 1);
+  early_case(0, 1, 1);
+  early_case(1, 0, 1);
+  early_case(2, 0, 2);
+}
+
 /* SNAPSHOT TABLE */
 static void take_record(void) {
   svBitVecVal rec[4];
@@ -1738,6 +1785,7 @@ int main(void) {
   test_busy_reset();
   test_live();
   test_busy_early();
+  test_early_requests();
   test_snapshot_table();
   test_rate();
   test_register_edges();

@@ -154,6 +154,7 @@ module tt_tb;
   `include "tt_tb_tests_windows.svh"
   `include "tt_tb_tests_mixed.svh"
   `include "tt_tb_tests_counters.svh"
+  `include "tt_tb_tests_early.svh"
 
   // ERRORS AND END OF TEST
   function automatic void fail(string message);
