@@ -4,8 +4,10 @@ Design review
 We worked concrete cases through the planned design against the requirements and recorded every
 fault that a case could show. R1 to R11 and S1 to S3 are faults of the plan. S4 to S7 were found
 in the RTL, S4 and S5 by an analysis of the longest APB waits, S6 by a reading of the command slot
-and S7 by a test of the rate window ends, and the fixes of S4 and S5 changed the specification. The table gives each fault, its fix
-and the test or run that covers it.
+and S7 by a test of the rate window ends, and the fixes of S4 and S5 changed the specification.
+S8 was found by a probe of the requests written before crossing 0, and S9 and S10 by a reading of
+the layout constraints and the layout check. The table gives each fault, its fix and the test or
+run that covers it.
 
 Faults and fixes
 ----------------
@@ -167,6 +169,40 @@ Faults and fixes
      - The clears of a crossing are kept until its end and taken out of the masks that a window
        end sets in it.
      - ``rate_windows`` (clears completed in the crossing before a window end, in it and after it)
+   * - S8
+     - ``EVT_RESET_VALUE``, ``XID_LOAD_VALUE``, ``PTR_RESET_AT = 0``, ``XID_LOAD_AT = 0``,
+       ``LUMI_SWAP_AT = 0`` and ``SWAP_AT = 0`` written before the locking strobe. The distance
+       of a request was taken against the next crossing number, which reads 0 until crossing 0
+       starts, so all four requests were raised at crossing 0 instead of crossing 1, and the
+       crossing ID and event address stayed one crossing ahead for the whole run. Tattler-CALO
+       counts the same writes correctly, so the event addresses of the two blocks differed by one.
+     - high
+     - The distance and the crossing of a late request are taken from a base crossing that reads 1
+       until crossing 0 starts and the number of the next crossing from then on.
+     - ``early_requests`` of both blocks (late values 0 and 0xFFFFFFFF and the value 1, written
+       before the locking strobe and between it and crossing 0), SVA ``request_base`` and
+       ``no_raise_at_crossing_0`` in ``tt_regs_timebase``
+   * - S9
+     - Two units joined at a port. The constraints gave every output a minimum output delay of
+       +50 ps, which relaxes the output's hold check, so an output could change 30 ps before the
+       capture edge, while the input beyond it assumed that its driver holds for 50 ps. Neither
+       unit's layout enforced what the other assumed, and no layout of the whole block times the
+       boundary.
+     - medium
+     - The minimum output delay is -50 ps, so every output holds its old value for 50 ps plus the
+       hold uncertainty, which covers the 50 ps that every input assumes. Both interface
+       specifications state the port budgets in section "Ports".
+     - ``make pnr`` of every unit with these constraints ("Synthesis and timing", section "Layout
+       results")
+   * - S10
+     - A unit with hold slack -3 ps at WC and +15 ps at BC. The layout check failed only on setup
+       at WC and hold at BC, and its cross-check with the flow took the worst slack over both
+       corners, so the unit passed.
+     - medium
+     - ``syn/report_pnr.py`` fails on a negative setup or hold slack at either corner and prints
+       all four.
+     - ``make pnr`` of every unit, whose four slacks are in "Synthesis and timing", section
+       "Layout results"
 
 
 Runs
