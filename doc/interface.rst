@@ -877,7 +877,7 @@ Page 0, control and configuration (``0x0000``)
 ========  ====================  ======  ==========  =========================================================
 Offset    Name                  Access  Reset       Content
 ========  ====================  ======  ==========  =========================================================
-0x000     ID                    RO      0x54540100  block identity and version, layout below
+0x000     ID                    RO      0x54540101  block identity and version, layout below
 0x004     PARAMS                RO      build       build parameters, layout below
 0x00C     STATUS                RO      0           [0] locked, [1] running, [2] swap pending, [3] swap
                                                     busy, [4] snapshot pending, [5] snapshot busy, [6]
@@ -916,8 +916,8 @@ Offset    Name                  Access  Reset       Content
 0x180+4g  GROUP_MASK[g]         shadow  0           partitions of luminosity group ``g``
 ========  ====================  ======  ==========  =========================================================
 
-``ID`` is ``[31:16]`` 0x5454, ``[15:8]`` major version and ``[7:0]`` minor version, so 0x54540100
-is version 1.0.
+``ID`` is ``[31:16]`` 0x5454, ``[15:8]`` major version and ``[7:0]`` minor version, so 0x54540101
+is version 1.1.
 
 ``PARAMS`` is ``[4:0]`` N_CHANNELS, ``[14:8]`` N_CLASSES, ``[19:16]`` log2 N_TOKENS, ``[29:24]``
 ALIGN_DEPTH.

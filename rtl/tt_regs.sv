@@ -92,7 +92,7 @@ module tt_regs
   localparam logic [OFFSET_BITS-1:0] OFS_ACTION_END = 12'h400;
 
   // CONSTANTS
-  localparam logic [31:0] ID_VALUE = 32'h5454_0100;
+  localparam logic [31:0] ID_VALUE = 32'h5454_0101;
   localparam logic [31:0] PARAMS_VALUE = {
     2'b0, 6'(ALIGN_DEPTH), 4'b0, 4'(TOKEN_INDEX_BITS), 1'b0, 7'(N_CLASSES), 3'b0, 5'(N_CHANNELS)
   };

@@ -187,7 +187,7 @@ package tt_tb_pkg;
   localparam int unsigned REG_INPUT_COUNT = 'h7000;
   localparam int unsigned REG_LUMI_BIN = 'h8000;
 
-  localparam int unsigned ID_VALUE = 'h54540100;
+  localparam int unsigned ID_VALUE = 'h54540101;
 
   // TIMING RULES
   localparam longint LUMI_SWAP_SPACING = 1024;  // crossings between two luminosity swaps

@@ -71,13 +71,13 @@
 #define TT_GROUP_MASK(g)       (0x0180u + 4u * (unsigned)(g))
 
 /* ID fields */
-#define TT_ID_VALUE          0x54540100u
+#define TT_ID_VALUE          0x54540101u
 #define TT_ID_MAGIC          0x5454u
 #define TT_ID_MAGIC_FIELD(x) (((unsigned)(x) >> 16) & 0xFFFFu)
 #define TT_ID_MAJOR(x)       (((unsigned)(x) >> 8) & 0xFFu)
 #define TT_ID_MINOR(x)       ((unsigned)(x) & 0xFFu)
 #define TT_VERSION_MAJOR     1u
-#define TT_VERSION_MINOR     0u
+#define TT_VERSION_MINOR     1u
 
 #define TT_PARAMS_CHANNELS_SHIFT    0
 #define TT_PARAMS_CHANNELS_MASK     0x0000001Fu

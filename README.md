@@ -11,7 +11,7 @@ copy, initialisation counter, CRC and assertion macros).
   manages a pool of 4,096 event tokens, and issues exactly one 64-bit command word every bunch
   crossing, three crossings after the crossing's aligned input. It follows the Level-0 trigger
   control unit of "Trigger Level 0 Architecture: TCU and DSM Boards" (section 3) and uses its
-  command encodings. This is version 1.0, and its `ID` register reads 0x54540100.
+  command encodings. This is version 1.1, and its `ID` register reads 0x54540101.
 - Tattler-CALO (`tattler_calo`, `rtl/tattler_calo.f`) is the calorimeter clustering and jet
   trigger that feeds Tattler-TCU's link inputs. It is described in its own section below.
 
