@@ -109,21 +109,21 @@ as equivalent in ``dv/mutants/resolutions.tsv``, proved with eqy by ``scripts/mu
 Results
 -------
 
-``.ci/run`` on commit e83abab passed for both blocks. For Tattler-CALO it ran 81 top-level tests
+``.ci/run`` on commit 2fa5e24 passed for both blocks. For Tattler-CALO it ran 87 top-level tests
 and 70 unit tests, all passing, with these figures summed over the top-level tests:
 
 ==============================================  ===================================================
 Check                                           Figure
 ==============================================  ===================================================
-fixed latency                                   31,956 sent crossings, every frame with the aligned
+fixed latency                                   32,226 sent crossings, every frame with the aligned
                                                 ID of crossing ``q-5-D``
-outputs against the model                       74,747 phase-0 cycles, 641,787 quiet cycles
-APB reads against the model                     9,598 (22 with two allowed values), 386 refused
-access waits                                    17,976 checked, the longest 11 of 14 cycles
+outputs against the model                       76,691 phase-0 cycles, 660,704 quiet cycles
+APB reads against the model                     10,492 (22 with two allowed values), 388 refused
+access waits                                    19,152 checked, the longest 11 of 14 cycles
 frames with 1- to 3-bit errors                  2,413, none adding energy
-records                                         4,543 requests, 2,952 OK and 1,259 NOT_HELD,
-                                                27,461 beats compared
-``irq_o`` and ``s_axis_req_tready_o``           673,743 cycles
+records                                         4,567 requests, 2,976 OK and 1,259 NOT_HELD,
+                                                27,677 beats compared
+``irq_o`` and ``s_axis_req_tready_o``           692,930 cycles
 ==============================================  ===================================================
 
 ``make coverage`` gave 100.0 % of lines (1,241, 4 excluded), 99.8 % of branches (536 of 537, 3

@@ -192,8 +192,8 @@ Faults and fixes
      - The minimum output delay is -50 ps, so every output holds its old value for 50 ps plus the
        hold uncertainty, which covers the 50 ps that every input assumes. Both interface
        specifications state the port budgets in section "Ports".
-     - ``make pnr`` of every unit with these constraints ("Synthesis and timing", section "Layout
-       results")
+     - ``make pnr`` of the units laid out with these constraints ("Synthesis and timing", section
+       "Layout results", which names the units not yet laid out again)
    * - S10
      - A unit with hold slack -3 ps at WC and +15 ps at BC. The layout check failed only on setup
        at WC and hold at BC, and its cross-check with the flow took the worst slack over both
@@ -201,31 +201,31 @@ Faults and fixes
      - medium
      - ``syn/report_pnr.py`` fails on a negative setup or hold slack at either corner and prints
        all four.
-     - ``make pnr`` of every unit, whose four slacks are in "Synthesis and timing", section
-       "Layout results"
+     - ``make pnr`` of the units laid out again, whose four slacks are in "Synthesis and timing",
+       section "Layout results"
 
 
 Runs
 ----
 
 Every test named in the table is part of ``make test``, the ``tt_link_rx`` unit test ``flush``
-included, and all of them passed in ``.ci/run`` on commit db1cac1 ("Verification", section
+included, and all of them passed in ``.ci/run`` on commit 2fa5e24 ("Verification", section
 "Results"). The SVA properties named in the table are bound into the units in every top-level
 test, and those of R1 also into every ``tt_token`` unit test. ``make model`` found no error and
 ``make model-faults`` showed each of its three weakened copies failing on commit 9bda43b
 ("Protocol model", section "Sizes and results").
 
-R9 is covered by its fix, not by its estimate. The block at the reduced size (129,918 cells in
-``make synth TT_SIZE=reduced`` on commit 9bda43b) is about twice the estimate in the failing case,
-which is why ``make pnr`` lays out the units one by one. All eight pass ("Synthesis and timing",
-sections "Unit runs at reduced size" and "Layout results").
+R9 is covered by its fix, not by its estimate. The block at the reduced size (129,979 cells in
+``make synth TT_SIZE=reduced`` on commit 2fa5e24) is about twice the estimate in the failing case,
+which is why ``make pnr`` lays out the units one by one ("Synthesis and timing", sections "Unit
+runs at reduced size" and "Layout results").
 
 Tattler-CALO
 ------------
 
 The plan of Tattler-CALO had the same treatment before its RTL was written. C1 to C5 are faults
 of that plan, and each fix is part of "Tattler-CALO interface specification". Every test named in
-these rows passed in ``.ci/run`` on commit e83abab ("Tattler-CALO verification", section
+these rows passed in ``.ci/run`` on commit 2fa5e24 ("Tattler-CALO verification", section
 "Results").
 
 .. list-table::

@@ -184,7 +184,7 @@ Cells and timing at the default size
 ------------------------------------
 
 Cells and worst slacks of each unit in the block at the default size, from ``make synth`` on
-commit db1cac1, before placement and with an ideal clock. Setup is the worst path into the unit at
+commit 2fa5e24, before placement and with an ideal clock. Setup is the worst path into the unit at
 WC, ports included, register to register the worst path between registers and macros, and hold at
 BC.
 
@@ -195,24 +195,24 @@ Unit             Standard cells  RAM macros  Setup WC (ps)  Register to register
 ``tt_class``     31,446          25          1,591.4        1,881.7               -6.6
 ``tt_cmd``       9,313           2           1,659.0        1,805.7               -12.8
 ``tt_history``   11,326          1           1,282.6        1,767.9               -18.0
-``tt_link_rx``   137,420         0           1,640.1        1,640.1               10.8
+``tt_link_rx``   138,021         0           1,637.9        1,637.9               10.8
 ``tt_lumi``      40,111          8           1,829.1        1,829.1               1.1
-``tt_prescale``  18,696          2           1,556.0        1,556.0               -10.6
-``tt_regs``      9,671           0           1,668.0        1,767.7               16.4
-``tt_token``     8,304           4           1,419.6        1,735.6               1.9
+``tt_prescale``  18,696          2           1,558.5        1,558.5               -10.6
+``tt_regs``      9,693           0           1,659.9        1,752.3               16.5
+``tt_token``     8,164           4           1,407.9        1,683.3               1.9
 top level        19              0
-total            266,306         42
+total            266,789         42
 ===============  ==============  ==========  =============  ====================  ============
 
 The 42 macros are 28 ``fakeram7_64x256``, 12 ``fakeram7_2048x39`` and 2 ``fakeram_256x64``. The
-worst setup slack of the design is 1,165.7 ps at WC. Before any hold repair, hold fails at 325
-endpoints (worst -18.0 ps, total -3,257.8 ps).
+worst setup slack of the design is 1,024.6 ps at WC. Before any hold repair, hold fails at 522
+endpoints (worst -21.0 ps, total -4,763.5 ps), the block outputs under the minimum output delay of
+-50 ps among them.
 
 Unit runs at reduced size
 -------------------------
 
-The same figures at the reduced size, from ``make synth TT_SIZE=reduced`` on commit 9bda43b, whose
-RTL is that of db1cac1.
+The same figures at the reduced size, from ``make synth TT_SIZE=reduced`` on commit 2fa5e24.
 
 ===============  ==============  ==========  =============  ====================  ============
 Unit             Standard cells  RAM macros  Setup WC (ps)  Register to register  Hold BC (ps)
@@ -221,18 +221,19 @@ Unit             Standard cells  RAM macros  Setup WC (ps)  Register to register
 ``tt_class``     13,355          3           1,542.9        1,868.5               -6.6
 ``tt_cmd``       9,184           2           1,638.6        1,738.2               -9.7
 ``tt_history``   11,461          1           1,266.6        1,708.1               -18.0
-``tt_link_rx``   23,644          0           1,706.6        1,706.6               10.8
+``tt_link_rx``   23,871          0           1,702.5        1,702.5               10.8
 ``tt_lumi``      13,128          8           1,866.6        1,911.0               1.1
-``tt_prescale``  25,966          0           1,621.6        1,621.6               13.0
-``tt_regs``      9,165           0           1,667.8        1,769.4               13.9
+``tt_prescale``  25,815          0           1,662.0        1,662.0               13.0
+``tt_regs``      9,150           0           1,568.0        1,708.6               13.9
 ``tt_token``     23,996          1           1,438.4        1,760.8               4.3
 top level        19              0
-total            129,918         15
+total            129,979         15
 ===============  ==============  ==========  =============  ====================  ============
 
 The 15 macros are 8 ``fakeram7_2048x39``, 4 ``fakeram7_64x256`` and 3 ``fakeram_256x64``. The
-worst setup slack of the design is 1,030.4 ps at WC, and hold fails at 182 endpoints (worst
--18.0 ps, total -2,006.4 ps) before any hold repair.
+worst setup slack of the design is 1,059.5 ps at WC, and hold fails at 379 endpoints (worst
+-21.0 ps, total -3,507.1 ps) before any hold repair. The endpoints include the outputs, whose hold
+check now asks for the minimum output delay of -50 ps.
 
 A unit synthesized as its own top (``make synth SYNTH_TOP=<unit> TT_SIZE=reduced``), as in its
 layout, gives its ports the block's port budgets. This is a convention for the layout and not a
@@ -242,41 +243,104 @@ Layout results
 --------------
 
 For each unit at the reduced size ``make pnr`` records the standard cells, the macros, the core
-area, the worst setup slack and total negative slack at WC, the worst hold slack and total negative
-slack at BC with the extracted parasitics, the router DRC violations, the unrouted nets and the run
-time, as printed by ``syn/report_pnr.py``. The standard cells include every buffer that the flow
-adds (hold, repair and clock tree) and leave out tap, filler and decap cells. The run time is the
-sum of the elapsed times in the stage logs.
+area, the worst setup and hold slack at WC and at BC with the extracted parasitics, the total
+negative slack, the router DRC violations, the unrouted nets and the run time, as printed by
+``syn/report_pnr.py``. The standard cells include every buffer that the flow adds (hold, repair and
+clock tree) and leave out tap, filler and decap cells. The run time is the sum of the elapsed times
+in the stage logs.
 
-Every row comes from ``make pnr`` with the present constraints and settings, and every unit
-passes: all nets routed, no router DRC violation, no negative setup slack at WC or hold slack at
-BC, and at most 40,000 standard cells.
+The rows below come from ``make pnr`` with the present constraints and settings, the minimum output
+delay of -50 ps included. Every unit in it passes: all nets routed, no router DRC violation, no
+negative setup or hold slack at either corner, and at most 40,000 standard cells. Slacks, TNS (the
+sum over the four checks) and the hold drop are in ps.
 
-Slacks, TNS and the hold drop are in ps.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 9 8 7 16 16 12 5 7 5 8 8
 
-===============  =======  ======  ======  ================  =============  ============  =========  ===  ========  =======
-Unit             Commit   Cells   Macros  Core / die (µm²)  Setup WC, TNS  Hold BC, TNS  Hold drop  DRC  Unrouted  Minutes
-===============  =======  ======  ======  ================  =============  ============  =========  ===  ========  =======
-``tt_class``     85d7468  16,510  3       15,980 / 16,513   761.0, 0       33.2, 0       7.1        0    0         41.6
-``tt_cmd``       18a89df  14,570  2       7,106 / 7,462     913.8, 0       31.9, 0       8.3        0    0         33.5
-``tt_history``   85d7468  15,735  1       8,542 / 8,945     668.9, 0       17.1, 0       22.7       0    0         38.0
-``tt_link_rx``   efa7ab7  32,695  0       9,043 / 9,450     704.4, 0       31.1, 0       9.0        0    0         79.6
-``tt_lumi``      817039b  21,843  8       72,652 / 73,806   964.4, 0       32.2, 0       7.1        0    0         55.9
-``tt_prescale``  d06e8f0  31,721  0       9,348 / 9,751     559.3, 0       35.9, 0       4.1        0    0         110.7
-``tt_regs``      eee0efd  13,946  0       3,314 / 3,562     755.5, 0       34.5, 0       5.5        0    0         26.7
-``tt_token``     d06e8f0  30,214  1       10,554 / 11,006   456.1, 0       15.3, 0       24.8       0    0         112.5
-===============  =======  ======  ======  ================  =============  ============  =========  ===  ========  =======
+   * - Unit
+     - Commit
+     - Cells
+     - Macros
+     - Core / die (µm²)
+     - Setup WC, BC
+     - Hold WC, BC
+     - TNS
+     - Hold drop
+     - DRC
+     - Unrouted
+     - Minutes
+   * - ``tt_cmd``
+     - 2fa5e24
+     - 15,352
+     - 2
+     - 7,106 / 7,462
+     - 900.6, 1,021.3
+     - 55.4, 30.2
+     - 0
+     - 9.8
+     - 0
+     - 0
+     - 60.2
+   * - ``tt_prescale``
+     - 192333d
+     - 31,847
+     - 0
+     - 9,348 / 9,751
+     - 562.6, 1,263.1
+     - 61.4, 35.4
+     - 0
+     - 4.6
+     - 0
+     - 0
+     - 111.1
+   * - ``tt_regs``
+     - 2fa5e24
+     - 16,126
+     - 0
+     - 3,310 / 3,554
+     - 731.1, 940.9
+     - 55.9, 34.2
+     - 0
+     - 6.2
+     - 0
+     - 0
+     - 58.4
+   * - ``tt_token``
+     - 192333d
+     - 30,459
+     - 1
+     - 10,554 / 11,006
+     - 419.1, 808.4
+     - 42.5, 15.0
+     - 0
+     - 25.1
+     - 0
+     - 0
+     - 114.7
 
-Each run took its RTL from a fresh clone of the commit in the table. ``tt_cmd``, whose RTL changed
-with the fix of S6, and ``tt_prescale`` and ``tt_token`` were laid out again for the release.
-``tt_link_rx`` was laid out again on efa7ab7, after the shared CRC module started to take its width
-as a parameter, and ``tt_class`` and ``tt_history`` on 85d7468, with the figures of their earlier
-runs. A run of ``tt_regs`` on efa7ab7 was stopped in detailed route when the machine ran out of
-memory. For the other units the RTL that the layout takes and the flow files are the
-same at the release, but for comments in ``syn/config.mk``. The flow gives the same layout from the
-same input: ``tt_prescale`` and ``tt_token`` gave the figures of their earlier runs on a44ccb8 and
-7f61737 again, and their run times of about 110 minutes come from sharing the machine with
-simulations.
+Each run took its RTL from a fresh clone of the commit in the table, and the RTL of each unit is
+the same at the release. The hold repair pads the outputs that the negative minimum output delay
+asks to hold longer, so every unit has more cells than with the earlier budget of +50 ps
+(``tt_regs``, whose outputs fan out to every unit, 16,126 against 13,946). The worst hold slack at
+WC is above that at BC in every unit, as the faster cells make hold harder at BC. The run times
+come from sharing the machine with a second layout and with simulations.
+
+``tt_class``, ``tt_history``, ``tt_link_rx`` and ``tt_lumi`` have not been laid out with the present
+constraints, because their runs did not fit in the time beside the others. Their last layouts, with
+the earlier minimum output delay of +50 ps and the earlier check of setup at WC and hold at BC
+alone, passed with these figures. Their setup slack at BC and hold slack at WC were not recorded.
+The RTL of these units at the release differs from that of these commits at most in the phase copy,
+which now takes its sizes as parameters with the same values.
+
+===============  =======  ======  =============  ============
+Unit             Commit   Cells   Setup WC (ps)  Hold BC (ps)
+===============  =======  ======  =============  ============
+``tt_class``     85d7468  16,510  761.0          33.2
+``tt_history``   85d7468  15,735  668.9          17.1
+``tt_link_rx``   efa7ab7  32,695  704.4          31.1
+``tt_lumi``      817039b  21,843  964.4          32.2
+===============  =======  ======  =============  ============
 
 The hold drop is the worst hold slack after the repair of global route less the final hold slack at
 BC. It stays below ``HOLD_SLACK_MARGIN`` in every unit, so the margin covers it.
@@ -284,7 +348,7 @@ BC. It stays below ``HOLD_SLACK_MARGIN`` in every unit, so the margin covers it.
 Gate-level checks
 -----------------
 
-``make gate`` on the netlist of ``make synth TT_SIZE=reduced`` of commit 9bda43b passes every
+``make gate`` on the netlist of ``make synth TT_SIZE=reduced`` of commit 2fa5e24 passes every
 check. ``gate-cells`` compares the two flop models with the flow's in 100,000 random cycles with no
 mismatch. ``gate-smoke`` compares 2,694 slots and 323 records with the model and predicts 352 of
 354 reads. ``gate-tests`` passes ``irq`` seed 1 and ``live_reads`` seed 127, and ``gate-reset``
@@ -295,10 +359,13 @@ Known limits
 
 * The block is larger than the design review expected. "Design review", section "Faults and
   fixes", fault R9, estimated 60,000 to 70,000 cells at the reduced size, and ``make synth
-  TT_SIZE=reduced`` gives 129,918 standard cells. At the default size ``tt_link_rx`` alone has
-  137,420 of the 266,306 standard cells (``make synth``).
+  TT_SIZE=reduced`` gives 129,979 standard cells. At the default size ``tt_link_rx`` alone has
+  138,021 of the 266,789 standard cells (``make synth``).
 * No layout of the whole block exists at either size. The unit layouts give every unit port the
-  block's port budgets, so the paths between units are timed only before placement.
+  block's port budgets, which compose for hold because every output holds its old value for as
+  long as every input assumes. A path between two units is therefore covered by the two layouts
+  only as far as both units see the clock at the latency of their own port reference, and the
+  skew between the clock trees of two units is timed by no run.
 * The timing of ``make synth`` has no wire parasitics and an ideal clock. Its slacks shrink after
   placement and clock-tree synthesis, and its hold figures come before any hold repair.
 * The RAM macros are the fakeram timing models of the platform (clock to output 218 ps, hold time

@@ -438,15 +438,16 @@ Results
 
 The targets are the figures of the block's requirements. ``make test``, ``make coverage``,
 ``make formal``, ``make mutants`` and ``make ci`` are from ``.ci/run`` in a fresh clone of commit
-db1cac1 with an empty HOME, beside a unit layout and a synthesis. ``make test-long`` was run on commit 9bda43b,
-whose RTL is the same.
+2fa5e24 with an empty HOME and four jobs, beside two unit layouts. ``make test-long`` was run on
+commit 9bda43b, before the fix of S8 in ``tt_regs_timebase``, which changes only requests written
+before crossing 0.
 
 ==================  ============================  ==================================================
 Make target         Target                        Result
 ==================  ============================  ==================================================
-``make test``       command word exactly 3        2,216,520 of 2,216,520 slots carry the aligned ID
+``make test``       command word exactly 3        2,230,287 of 2,230,287 slots carry the aligned ID
                     crossings (27 cycles) after   of crossing ``n-4`` and match the model,
-                    its aligned input             ``cmd_valid_o`` low in the 17,748,249 other
+                    its aligned input             ``cmd_valid_o`` low in the 17,858,711 other
                                                   cycles, and high through the wrap of the
                                                   crossing number in ``xnum_wrap``
 ``make test-long``  the same                      1,002,378 of 1,002,378 slots, 8,019,060 other
@@ -467,21 +468,21 @@ Make target         Target                        Result
 ``make test``       sticky bits and ``irq_o``     18 cases per build for the 13 fault bits other
                                                   than hot and stuck, which ``rates`` and
                                                   ``rate_windows`` check at two window ends each.
-                                                  ``irq_o`` compared in 19,971,315 cycles, 394,117
+                                                  ``irq_o`` compared in 20,096,294 cycles, 394,117
                                                   of them high
-``make test``       every register read           349,291 of 380,825 reads compared with the model,
-                    predicted                     198,113 of them live. The others are error reads,
+``make test``       every register read           353,486 of 385,020 reads compared with the model,
+                    predicted                     198,448 of them live. The others are error reads,
                                                   38 reads that may return either of two values,
                                                   and the reads of ``regmap``, checked for
                                                   ``pslverr_o``
-``make test``       no access waits past its      486,173 accesses checked against the bound of
+``make test``       no access waits past its      490,448 accesses checked against the bound of
                     bound (at most 64 crossings)  their kind, the longest 226 cycles (``ROW_WRITE``
                                                   during a swap). 1,439 token and luminosity
                                                   accesses refused before crossing 1024
 ``make test``       shadow registers and swaps    17 of 20 register groups in ``shadow`` and 3 in
                     effective at their crossing   ``rates``. 5 swap pairs per build, the closest 25
                                                   crossings apart
-``make test``       every test passes             185 top-level tests on five builds and 58 unit
+``make test``       every test passes             195 top-level tests on five builds and 58 unit
                                                   tests
 ``make coverage``   90% of lines and branches,    100.0% of lines, 99.9% of branches, 33 of 33 cover
                     every cover point             points ("Code coverage", section "Results")
@@ -491,12 +492,11 @@ Make target         Target                        Result
 ``make mutants``    every mutant killed,          28 of 30 killed, M22 waived, M19 equivalent from
                                                   its resolution
                     equivalent or waived
-``make ci``         half an hour                  317 checks passed, none failed. ``.ci/run`` took
-                                                  31 min 49 s beside a unit layout and a
-                                                  synthesis, ``make test`` 23 min 26 s of it. A
-                                                  second ``.ci/run`` of the same commit on the
-                                                  quiet 8-core machine passed the same 317 checks
-                                                  in 24 min 6 s, ``make test`` 16 min 12 s of it
+``make ci``         half an hour                  not met. 537 checks of both blocks passed, none
+                                                  failed, in 97 min 52 s with four jobs beside two
+                                                  unit layouts, ``make test`` 49 min 43 s of it.
+                                                  Tattler-TCU alone took 24 min 6 s on the quiet
+                                                  8-core machine on commit db1cac1
 ==================  ============================  ==================================================
 
 To show that the testbench's own checks can fail, we applied, on commits before the release,

@@ -115,39 +115,37 @@ These targets run outside CI:
 | `make model` | the Murphi model (Rumur, Debian package `rumur`) | commit 9bda43b |
 | `make model-faults` | three copies of the Murphi model with deliberate test bugs, each of which must give a counterexample | commit 9bda43b (3 of 3 caught) |
 | `make formal-faults` | seven copies of the RTL with deliberate test bugs, each of which must fail a proof with a trace from reset | commit 18a89df (7 of 7 caught) |
-| `make synth` | synthesis and timing of Tattler-TCU (`SYNTH_TOP=tattler_calo` for Tattler-CALO) | Tattler-TCU: commit db1cac1 (default size), 9bda43b (reduced size). Tattler-CALO: commit ae05e96 (both sizes) |
+| `make synth` | synthesis and timing of Tattler-TCU (`SYNTH_TOP=tattler_calo` for Tattler-CALO) | Tattler-TCU: commit 2fa5e24 (both sizes). Tattler-CALO: commit ae05e96 (both sizes) |
 | `make pnr` | layout of each Tattler-TCU unit at the reduced size | see "Synthesis and timing", section "Layout results" |
-| `make gate` | the reduced netlist against the model in Verilator, and from X in Icarus | commit 9bda43b |
+| `make gate` | the reduced netlist against the model in Verilator, and from X in Icarus | commit 2fa5e24 |
 
 ## Tattler-TCU measured results
 
 Each figure names the make target that measured it, and the targets are the figures of the block's
 requirements. `make test`, `make coverage`, `make formal` and `make mutants` are from `.ci/run` in
-a fresh clone of commit e83abab with an empty HOME, which ran both blocks: 521 checks passed and
-none failed, in 58 min 33 s beside a unit layout on a machine short of memory. Tattler-TCU's own
-checks gave the same figures as on commit db1cac1, whose `.ci/run` for Tattler-TCU alone took
-24 min 6 s on the quiet 8-core machine. The other targets ran on the commits given in the table
-above, each of which has the RTL of e83abab for what the target takes, apart from the shared CRC
-module (see the known issues).
+a fresh clone of commit 2fa5e24 with an empty HOME and four jobs, which ran both blocks: 537
+checks passed and none failed, in 97 min 52 s beside two unit layouts. Tattler-TCU alone took
+24 min 6 s on the quiet 8-core machine on commit db1cac1. The other targets ran on the commits
+given in the table above.
 
 | Target | Result | Measured by |
 | --- | --- | --- |
-| Command exactly 3 crossings (27 cycles) after aligned input | 2,216,520 of 2,216,520 slots in `make test` and 1,002,378 of 1,002,378 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle and high through the wrap of the crossing number (`xnum_wrap`) | `make test`, `make test-long` |
+| Command exactly 3 crossings (27 cycles) after aligned input | 2,230,287 of 2,230,287 slots in `make test` and 1,002,378 of 1,002,378 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle and high through the wrap of the crossing number (`xnum_wrap`) | `make test`, `make test-long` |
 | Every valid response issued in order within 4(k+1) crossings | 59,350 responses in `make test`, the largest k 250 issued after 517 crossings (bound 1,004), smallest margin 0 crossings (k = 0), none after slot a+4+3k. 122,187 responses checked in the long run, smallest margin 0 crossings | `make test`, `make test-long` |
 | Free plus outstanding tokens equal 4,096 after 10^6 random crossings with faults | 1,002,383 crossings, 429,652 Initiates, 12,859 stale tokens reclaimed, `FREE_COUNT` equal to the model at all 21 quiet points | `make test-long` |
 | Every injected 1- to 3-bit frame error detected, none fires a class | 14,234 corrupted frames injected on each of the four builds that run `crc`, every one counted, no Initiate in a corrupted crossing | `make test` (`crc`) |
-| Tests | 185 top-level tests (default, small, narrow, wide and mid builds) and 58 unit tests pass, each from a random initial state | `make test` |
-| Registers and `irq_o` against the model | 349,291 of 380,825 APB reads compared with the model (198,113 of them live registers). The others are error reads, 38 reads that the specification lets return either of two values, and the reads of `regmap`, which are checked for `pslverr_o` against the testbench's own decode of the register map. `irq_o` compared in 19,971,315 cycles | `make test` |
-| No APB access waits longer than 64 crossings | 486,173 accesses checked against the bound of their kind, the longest 226 cycles (`ROW_WRITE` during a swap), 1,439 token and luminosity accesses refused before crossing 1024. `wait_worst` drives the scrub with reads back to back and `RECLAIM` with the response FIFO nearly full | `make test` |
-| CI within 30 minutes | not met with both blocks: 521 checks passed in 58 min 33 s beside a unit layout (commit e83abab). Tattler-TCU alone took 24 min 6 s on the quiet machine (commit db1cac1) | `make ci` |
-| Code coverage, target 90% of lines and branches | 100.0% of lines (2,217), 99.9% of branches (966 of 967) | `make coverage` |
+| Tests | 195 top-level tests (default, small, narrow, wide and mid builds) and 58 unit tests pass, each from a random initial state | `make test` |
+| Registers and `irq_o` against the model | 353,486 of 385,020 APB reads compared with the model (198,448 of them live registers). The others are error reads, 38 reads that the specification lets return either of two values, and the reads of `regmap`, which are checked for `pslverr_o` against the testbench's own decode of the register map. `irq_o` compared in 20,096,294 cycles | `make test` |
+| No APB access waits longer than 64 crossings | 490,448 accesses checked against the bound of their kind, the longest 226 cycles (`ROW_WRITE` during a swap), 1,439 token and luminosity accesses refused before crossing 1024. `wait_worst` drives the scrub with reads back to back and `RECLAIM` with the response FIFO nearly full | `make test` |
+| CI within 30 minutes | not met with both blocks: 537 checks passed in 97 min 52 s with four jobs beside two unit layouts (commit 2fa5e24). Tattler-TCU alone took 24 min 6 s on the quiet machine (commit db1cac1) | `make ci` |
+| Code coverage, target 90% of lines and branches | 100.0% of lines (2,222), 99.9% of branches (969 of 970) | `make coverage` |
 | Test-plan cover points | 33 of 33 hit | `make coverage` |
 | Formal proofs | Token conservation and ownership (8 and 16 tokens) and response ordering proved unbounded by k-induction, and every cover reached. All seven deliberate test bugs of the proofs are caught with a trace from reset (`make formal-faults`) | `make formal`, `make formal-faults` |
 | Mutants | 30 in the table. 28 killed and 1 waived (M22). M19 is counted as equivalent from its resolution, proved with eqy by `scripts/mutants.py prove M19` on the RTL of db1cac1, which `make mutants` does not rerun | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states, and all three weakened copies fail | `make model`, `make model-faults` |
-| Synthesis at 360 MHz, slow corner, before placement | 266,306 cells, 42 RAM macros, worst setup slack +1,165.7 ps at the default size (commit db1cac1); 129,918 cells, 15 macros, +1,030.4 ps at the reduced size (commit 9bda43b) | `make synth` |
-| Layout of each unit at the reduced size: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, each unit at most 40,000 cells (the size of one layout run) | All eight units pass: 16,510 (`tt_class`), 14,570 (`tt_cmd`), 15,735 (`tt_history`), 32,695 (`tt_link_rx`), 21,843 (`tt_lumi`), 31,721 (`tt_prescale`), 13,946 (`tt_regs`) and 30,214 (`tt_token`) standard cells, setup slack at WC +456.1 ps or more, hold slack at BC +15.3 ps or more, 0 DRC violations, every net routed. The commit of each run is in "Synthesis and timing", section "Layout results" | `make pnr` |
-| Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit 9bda43b) | `make gate` |
+| Synthesis at 360 MHz, slow corner, before placement | 266,789 cells, 42 RAM macros, worst setup slack +1,024.6 ps at the default size (commit 2fa5e24); 129,979 cells, 15 macros, +1,059.5 ps at the reduced size (commit 2fa5e24) | `make synth` |
+| Layout of each unit at the reduced size: every net routed, no router DRC violation, no negative setup or hold slack at WC or at BC, each unit at most 40,000 cells (the size of one layout run) | Four units laid out with the present constraints (minimum output delay -50 ps) pass: 15,352 (`tt_cmd`), 31,847 (`tt_prescale`), 16,126 (`tt_regs`), 30,459 (`tt_token`) standard cells, worst setup slack +419.1 ps at WC and +808.4 ps at BC, worst hold slack +42.5 ps at WC and +15.0 ps at BC, 0 DRC violations, every net routed. `tt_class`, `tt_history`, `tt_link_rx` and `tt_lumi` were not laid out again (see the known issues). The commit of each run is in "Synthesis and timing", section "Layout results" | `make pnr` |
+| Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit 2fa5e24) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32) are
 tested at their ends by the small, narrow and wide builds of `make test`, which run the directed
@@ -162,20 +160,21 @@ and the coverage in ["Code coverage"](doc/coverage.rst).
 No known fault delivers a wrong value as valid or stops an output or an access. What remains is
 listed here, with the section that gives the detail.
 
-- The block is larger than the design review expected: 129,918 cells at the reduced size against
+- The block is larger than the design review expected: 129,979 cells at the reduced size against
   the estimate of 60,000 to 70,000 of fault R9 ("Design review", section "Faults and fixes"), so
-  the units are laid out one by one. No layout of the whole block exists, so the paths between
-  units are timed only before placement, against the port budgets that each unit layout assumes
-  ("Synthesis and timing", section "Known limits").
-- `tt_lumi` and `tt_regs` were not laid out again on the release commits. Their layouts ran on
-  earlier commits whose RTL for these units and whose flow files are the same, but for comments. A
-  run of `tt_regs` on commit efa7ab7 was stopped by the machine running out of memory in detailed
-  route ("Synthesis and timing", section "Layout results").
-- The CRC module that Tattler-TCU shares with Tattler-CALO now takes its width as a parameter and
-  leaves the compare to `tt_link_channel`. The tests pass unchanged and `tt_link_rx` was laid out
-  again with it (32,695 cells), but the block synthesis figures at the reduced size are from
-  commit 9bda43b, before the change, which gives `tt_link_rx` 23,644 cells against 23,278 now.
-- `make ci` with both blocks takes longer than its 30-minute aim (58 min 33 s beside a layout).
+  the units are laid out one by one. No layout of the whole block exists. The port budgets of the
+  unit layouts now compose for hold (every output holds its old value for 50 ps plus the hold
+  uncertainty, as every input assumes), but the skew between the clock trees of two units is
+  timed by no run ("Synthesis and timing", section "Known limits").
+- `tt_class`, `tt_history`, `tt_link_rx` and `tt_lumi` have not been laid out with the present
+  constraints, because the runs did not fit in the time beside the others. Their last layouts, with
+  the earlier minimum output delay of +50 ps, passed setup at WC and hold at BC, on RTL that differs
+  from the release at most in the phase copy taking its sizes as parameters with the same values.
+  Their setup slack at BC and hold slack at WC were not recorded, so for these units hold at WC,
+  setup at BC and the hold of their outputs under the new budget are closed by no run ("Synthesis
+  and timing", section "Layout results").
+- `make ci` with both blocks takes longer than its 30-minute aim (97 min 52 s with four jobs beside
+  two unit layouts).
 - M22 (reverse rotation of the return arbiter) is waived, because the specification leaves the
   rotation free within its bound. M19 is counted as equivalent from its eqy proof, which
   `make mutants` does not rerun ("Verification", section "Mutants").
@@ -265,17 +264,17 @@ The ports, frames, words, registers and every rule that verification needs are i
 ### Tattler-CALO measured results
 
 Each figure names the make target that measured it, and the targets are those of the block's
-plan. The test, coverage and mutant figures are from the `.ci/run` of commit e83abab given above,
-which passed for both blocks.
+plan. The test, coverage and mutant figures are from the `.ci/run` of commit 2fa5e24 given above,
+which ran both blocks.
 
 | Target | Result | Measured by |
 | --- | --- | --- |
-| Frames of aligned crossing k exactly 4+D crossings later | every frame of every test carries the aligned ID of crossing q-5-D: 31,956 sent crossings measured in the top-level tests, with D raised and lowered at swaps (`delay`) and links faulty, missing or slipping | `make test` |
-| Every output frame, register read and `irq_o` against the model | 74,747 phase-0 cycles and 641,787 quiet cycles compared, 9,598 APB reads (22 with two allowed values), `irq_o` and `tready` in 673,743 cycles | `make test` |
+| Frames of aligned crossing k exactly 4+D crossings later | every frame of every test carries the aligned ID of crossing q-5-D: 32,226 sent crossings measured in the top-level tests, with D raised and lowered at swaps (`delay`) and links faulty, missing or slipping | `make test` |
+| Every output frame, register read and `irq_o` against the model | 76,691 phase-0 cycles and 660,704 quiet cycles compared, 10,492 APB reads (22 with two allowed values), `irq_o` and `tready` in 692,930 cycles | `make test` |
 | Every 1- to 3-bit frame error detected, no energy added | 2,413 frames with 1- to 3-bit errors injected (`link_faults` and others), the model discarding each one, and every output word, record and `CRC_ERRORS` read matching the model | `make test` |
-| Every request answered in order, OK records equal to the model, no mixed crossings | 4,543 requests, 2,952 records OK and 1,259 NOT_HELD, 27,461 beats compared, slot ages from RING_DEPTH-10 to RING_DEPTH+4, one request per crossing with random and long backpressure | `make test` |
-| No access waits longer than 14 cycles | 17,976 accesses checked against the bound of their kind, the longest 11 cycles | `make test` |
-| Tests | 81 top-level tests (default, small, align32, hot and mid builds) and 70 unit tests of `tt_calo_cluster` against an independent implementation of the cluster rule, each from a random initial state | `make test` |
+| Every request answered in order, OK records equal to the model, no mixed crossings | 4,567 requests, 2,976 records OK and 1,259 NOT_HELD, 27,677 beats compared, slot ages from RING_DEPTH-10 to RING_DEPTH+4, one request per crossing with random and long backpressure | `make test` |
+| No access waits longer than 14 cycles | 19,152 accesses checked against the bound of their kind, the longest 11 cycles | `make test` |
+| Tests | 87 top-level tests (default, small, align32, hot and mid builds) and 70 unit tests of `tt_calo_cluster` against an independent implementation of the cluster rule, each from a random initial state | `make test` |
 | Code coverage, target 90% of lines and branches | 100.0% of lines (1,241, 4 excluded), 99.8% of branches (536 of 537, 3 excluded) | `make coverage` |
 | Test-plan cover points | 23 of 23 hit | `make coverage` |
 | Mutants | 30 rows (M33 to M62): 29 killed by the test named in each row, M57 resolved as equivalent | `make mutants`, `scripts/mutants.py prove M57` |
