@@ -270,6 +270,18 @@ sum over the four checks) and the hold drop are in ps.
      - DRC
      - Unrouted
      - Minutes
+   * - ``tt_class``
+     - 2fa5e24
+     - 16,988
+     - 3
+     - 15,980 / 16,513
+     - 752.0, 1,328.5
+     - 59.4, 14.4
+     - 0
+     - 26.1
+     - 0
+     - 0
+     - 64.4
    * - ``tt_cmd``
      - 2fa5e24
      - 15,352
@@ -326,17 +338,16 @@ asks to hold longer, so every unit has more cells than with the earlier budget o
 WC is above that at BC in every unit, as the faster cells make hold harder at BC. The run times
 come from sharing the machine with a second layout and with simulations.
 
-``tt_class``, ``tt_history``, ``tt_link_rx`` and ``tt_lumi`` have not been laid out with the present
-constraints, because their runs did not fit in the time beside the others. Their last layouts, with
-the earlier minimum output delay of +50 ps and the earlier check of setup at WC and hold at BC
-alone, passed with these figures. Their setup slack at BC and hold slack at WC were not recorded.
-The RTL of these units at the release differs from that of these commits at most in the phase copy,
-which now takes its sizes as parameters with the same values.
+``tt_history``, ``tt_link_rx`` and ``tt_lumi`` have not been laid out with the present constraints,
+because their runs did not fit in the time beside the others. Their last layouts, with the earlier
+minimum output delay of +50 ps and the earlier check of setup at WC and hold at BC alone, passed
+with these figures. Their setup slack at BC and hold slack at WC were not recorded. The RTL of these
+units at the release differs from that of these commits at most in the phase copy, which now takes
+its sizes as parameters with the same values.
 
 ===============  =======  ======  =============  ============
 Unit             Commit   Cells   Setup WC (ps)  Hold BC (ps)
 ===============  =======  ======  =============  ============
-``tt_class``     85d7468  16,510  761.0          33.2
 ``tt_history``   85d7468  15,735  668.9          17.1
 ``tt_link_rx``   efa7ab7  32,695  704.4          31.1
 ``tt_lumi``      817039b  21,843  964.4          32.2

@@ -438,9 +438,8 @@ Results
 
 The targets are the figures of the block's requirements. ``make test``, ``make coverage``,
 ``make formal``, ``make mutants`` and ``make ci`` are from ``.ci/run`` in a fresh clone of commit
-2fa5e24 with an empty HOME and four jobs, beside two unit layouts. ``make test-long`` was run on
-commit 9bda43b, before the fix of S8 in ``tt_regs_timebase``, which changes only requests written
-before crossing 0.
+2fa5e24 with an empty HOME and four jobs, beside two unit layouts, and ``make test-long`` on the
+same commit.
 
 ==================  ============================  ==================================================
 Make target         Target                        Result
