@@ -294,6 +294,18 @@ sum over the four checks) and the hold drop are in ps.
      - 0
      - 0
      - 60.2
+   * - ``tt_history``
+     - 2fa5e24
+     - 16,082
+     - 1
+     - 8,542 / 8,945
+     - 650.9, 1,263.7
+     - 70.3, 16.4
+     - 0
+     - 24.0
+     - 0
+     - 0
+     - 65.9
    * - ``tt_prescale``
      - 192333d
      - 31,847
@@ -338,17 +350,16 @@ asks to hold longer, so every unit has more cells than with the earlier budget o
 WC is above that at BC in every unit, as the faster cells make hold harder at BC. The run times
 come from sharing the machine with a second layout and with simulations.
 
-``tt_history``, ``tt_link_rx`` and ``tt_lumi`` have not been laid out with the present constraints,
-because their runs did not fit in the time beside the others. Their last layouts, with the earlier
-minimum output delay of +50 ps and the earlier check of setup at WC and hold at BC alone, passed
-with these figures. Their setup slack at BC and hold slack at WC were not recorded. The RTL of these
-units at the release differs from that of these commits at most in the phase copy, which now takes
-its sizes as parameters with the same values.
+``tt_link_rx`` and ``tt_lumi`` have not been laid out with the present constraints, because their
+runs did not fit in the time beside the others. Their last layouts, with the earlier minimum output
+delay of +50 ps and the earlier check of setup at WC and hold at BC alone, passed with these
+figures. Their setup slack at BC and hold slack at WC were not recorded. The RTL of these units at
+the release differs from that of these commits at most in the phase copy, which now takes its sizes
+as parameters with the same values.
 
 ===============  =======  ======  =============  ============
 Unit             Commit   Cells   Setup WC (ps)  Hold BC (ps)
 ===============  =======  ======  =============  ============
-``tt_history``   85d7468  15,735  668.9          17.1
 ``tt_link_rx``   efa7ab7  32,695  704.4          31.1
 ``tt_lumi``      817039b  21,843  964.4          32.2
 ===============  =======  ======  =============  ============
