@@ -129,6 +129,7 @@
   bit          apb_wait_reported = 1'b0;
   int          apb_gap_pct = 30;
   longint      apb_setup_crossing = -1;  // of the latest access
+  bit          strobe_hold = 1'b0;  // no strobe while set
   logic [3:0]  apb_setup_strb = 4'hF;  // of the latest access
 
   // what the first cycle after a reset presented
@@ -154,25 +155,65 @@
   localparam int unsigned PRESCALE_INIT_WAIT = 66;
   localparam int unsigned ACTION_INIT_WAIT = 134;
 
-  function automatic bit page0_mapped(int unsigned word);
-    return word == REG_ID || word == REG_PARAMS || (word >= REG_STATUS && word <= REG_XID) ||
-           (word >= REG_SWAP_AT && word <= REG_XID_LOAD_VALUE) ||
-           word == REG_TIMING_FAULTS || word == REG_LATE_REQUESTS ||
-           (word >= REG_ALIGN_LATENCY && word <= REG_AGE_LIMIT) ||
-           (word >= REG_NOFIRE && word < REG_NOFIRE + 4 * MAX_CHANNELS) ||
-           (word >= REG_GROUP_MASK && word < REG_GROUP_MASK + 4 * N_BUSY_GROUPS);
+  // REGISTER MAP
+  localparam int unsigned MAP_UNMAPPED = 0;
+  localparam int unsigned MAP_READ_ONLY = 1;
+  localparam int unsigned MAP_WRITABLE = 2;
+
+  function automatic bit in_range(int unsigned offset, int unsigned first, int unsigned last);
+    return offset >= first && offset <= last;
   endfunction
 
-  function automatic bit page0_read_only(int unsigned word);
-    return word == REG_ID || word == REG_PARAMS || word == REG_STATUS || word == REG_XNUM ||
-           word == REG_XID || word == REG_TIMING_FAULTS || word == REG_LATE_REQUESTS;
-  endfunction
-
-  function automatic bit token_mapped(int unsigned word);
-    return word <= REG_ALLOCATED_COUNT || word == REG_STALE_FOUND ||
-           (word >= REG_RET_VALID && word < REG_RET_VALID + 16) ||
-           (word >= REG_RET_UNKNOWN && word < REG_RET_UNKNOWN + 16) ||
-           (word >= REG_RET_DUPLICATE && word < REG_RET_DUPLICATE + 16);
+  // Access class of an aligned address, from the register map alone. Sizes are those of the
+  // register map, which keeps every register of absent channels and classes mapped.
+  function automatic int unsigned map_access(int unsigned addr);
+    int unsigned offset;
+    offset = addr & 'hFFF;
+    case (addr >> 12)
+      0: begin
+        if (offset == 'h010 || offset == 'h014 || in_range(offset, 'h040, 'h058) ||
+            in_range(offset, 'h100, 'h138) || in_range(offset, 'h140, 'h17C) ||
+            in_range(offset, 'h180, 'h19C)) begin
+          return MAP_WRITABLE;
+        end
+        if (offset == 'h000 || offset == 'h004 || offset == 'h00C || offset == 'h018 ||
+            offset == 'h01C || offset == 'h060 || offset == 'h064) begin
+          return MAP_READ_ONLY;
+        end
+        return MAP_UNMAPPED;
+      end
+      1: begin
+        if (in_range(offset, 'h000, 'h03C)) return MAP_WRITABLE;
+        if (in_range(offset, 'h040, 'h09C) || in_range(offset, 'h100, 'h23C)) return MAP_READ_ONLY;
+        return MAP_UNMAPPED;
+      end
+      2: begin
+        if (in_range(offset, 'h000, 'h044) || offset == 'h080 || offset == 'h084) return MAP_WRITABLE;
+        if (in_range(offset, 'h100, 'h17C)) return MAP_READ_ONLY;
+        return MAP_UNMAPPED;
+      end
+      3: begin
+        if (in_range(offset, 'h000, 'h0FC)) return MAP_WRITABLE;
+        if (in_range(offset, 'h100, 'h50C)) return MAP_READ_ONLY;
+        return MAP_UNMAPPED;
+      end
+      4: begin
+        if (offset == 'h000) return MAP_WRITABLE;
+        if (in_range(offset, 'h004, 'h00C) || in_range(offset, 'h100, 'h10C) ||
+            in_range(offset, 'h120, 'h12C) || in_range(offset, 'h140, 'h14C) || offset == 'h160) begin
+          return MAP_READ_ONLY;
+        end
+        return MAP_UNMAPPED;
+      end
+      5: begin
+        if (offset < 8 * ACTION_ROWS) return MAP_WRITABLE;
+        if (in_range(offset, 'h400, 'h434) || offset == 'h440) return MAP_READ_ONLY;
+        return MAP_UNMAPPED;
+      end
+      6: return offset <= 'h004 ? MAP_READ_ONLY : MAP_UNMAPPED;
+      7: return offset <= 'h1FC ? MAP_READ_ONLY : MAP_UNMAPPED;
+      default: return MAP_READ_ONLY;
+    endcase
   endfunction
 
   // An unmapped word of pages 1 to 7 is refused by the unit of its page, within the longest
@@ -195,7 +236,8 @@
 
     case (addr[15:12])
       4'd0: begin
-        if (!page0_mapped(word) || (write && page0_read_only(word))) limit = REFUSED_WAIT;
+        if (map_access(word) == MAP_UNMAPPED || (write && map_access(word) == MAP_READ_ONLY))
+          limit = REFUSED_WAIT;
         else if (!write) limit = PAGE0_READ_WAIT;
         else if (word == REG_SWAP_AT || word == REG_SNAP_AT || word >= REG_ALIGN_LATENCY)
           limit = APB_WAIT_LIMIT;
@@ -221,7 +263,7 @@
       end
       4'd4: begin
         if (write && word == REG_RECLAIM) limit = APB_WAIT_LIMIT;
-        else if (token_mapped(word)) limit = TOKEN_WAIT;
+        else if (map_access(word) != MAP_UNMAPPED) limit = TOKEN_WAIT;
         else limit = APB_WAIT_LIMIT;
       end
       4'd5: begin
@@ -685,7 +727,7 @@
       end
     end
     strobe_count = (strobe_count == PHASES - 1) ? 0 : strobe_count + 1;
-    bc_strobe_i = (strobe_count == 0);
+    bc_strobe_i = (strobe_count == 0) && !strobe_hold;
     if (locked && q >= 1) begin
       if (strobe_count == 0 && strobe_missing_permille > 0 &&
           chance_permille(strobe_missing_permille)) begin

@@ -4,22 +4,7 @@
   localparam int          EARLY_HOLD_CYCLES = 60;  // strobe low after the reset release
   localparam longint      EARLY_LAST_CROSSING = 3;
 
-  bit     early_hold = 1'b0;
-  int     early_held_cycles = 0;  // cycles after the release with the strobe held low
   longint early_checks = 0;
-
-  // The strobe generator runs free from time zero, so its strobes are cleared 1 ps after the
-  // drivers of each falling edge. Its first strobe after the hold locks the phase, and the
-  // testbench phase stays in step with it.
-  task automatic early_strobe_hold();
-    while (early_hold) begin
-      @(negedge clk_i);
-      #1;
-      if (!early_hold) break;
-      bc_strobe_i = 1'b0;
-      if (rst_ni) early_held_cycles++;
-    end
-  endtask
 
   // Values from the interface specification for a read completed in crossing c, with every
   // request raised at crossing r. Crossing 0 has L = 0 and E = 0, and the swap and
@@ -96,7 +81,6 @@
     longint      raise;
     longint      snapshot_at;
     apb_done_t   done;
-    longint      crossings[$];
     int unsigned readback[$];
     string       what;
     watchdog_cycles = 200000;
@@ -117,17 +101,15 @@
     if (after_lock) what = {what, ", PTR_RESET_AT after the locking strobe"};
 
     // writes before the lock
-    early_hold = 1'b1;
-    fork
-      early_strobe_hold();
-    join_none
+    strobe_hold = 1'b1;
     apb_write(REG_EVT_RESET_VALUE, 32'(EARLY_EVENT_VALUE));
     apb_write(REG_XID_LOAD_VALUE, 32'(EARLY_LOCAL_VALUE));
     if (!after_lock) apb_write(REG_PTR_RESET_AT, value);
     apb_write(REG_XID_LOAD_AT, value);
     apb_write(REG_LUMI_SWAP_AT, value);
     apb_write(REG_SWAP_AT, value);
-    while (early_held_cycles < EARLY_HOLD_CYCLES) @(negedge clk_i);
+    while (!rst_ni) @(negedge clk_i);
+    repeat (EARLY_HOLD_CYCLES) @(negedge clk_i);
     foreach (apb_log[i]) begin
       if (apb_log[i].locked || apb_log[i].err) begin
         fail($sformatf("%s: write of 0x%04h completed after the lock or refused (pslverr %0d)",
@@ -135,7 +117,7 @@
       end
     end
     if (locked) fail($sformatf("%s: phase locked while the strobe was held low", what));
-    early_hold = 1'b0;
+    strobe_hold = 1'b0;
 
     // Queued in the cycle of the locking strobe, so the write is set up in phase 1 and its wait
     // of at most 7 cycles ends before crossing 0.
@@ -154,8 +136,9 @@
     end
 
     // XID and STATUS in crossings 0 to 3
-    for (longint crossing = 0; crossing <= EARLY_LAST_CROSSING; crossing++) crossings.push_back(crossing);
-    foreach (crossings[i]) early_reads(crossings[i], raise, what);
+    for (longint crossing = 0; crossing <= EARLY_LAST_CROSSING; crossing++) begin
+      early_reads(crossing, raise, what);
+    end
 
     // read back the last value written, after the raise
     readback = '{REG_PTR_RESET_AT, REG_XID_LOAD_AT, REG_LUMI_SWAP_AT, REG_SWAP_AT};

@@ -363,66 +363,6 @@
   endtask
 
   // REGISTER MAP ERRORS
-  localparam int unsigned MAP_UNMAPPED = 0;
-  localparam int unsigned MAP_READ_ONLY = 1;
-  localparam int unsigned MAP_WRITABLE = 2;
-
-  function automatic bit in_range(int unsigned offset, int unsigned first, int unsigned last);
-    return offset >= first && offset <= last;
-  endfunction
-
-  // Access class of an aligned address, from the register map alone. Sizes are those of the
-  // register map, which keeps every register of absent channels and classes mapped.
-  function automatic int unsigned map_access(int unsigned addr);
-    int unsigned offset;
-    offset = addr & 'hFFF;
-    case (addr >> 12)
-      0: begin
-        if (offset == 'h010 || offset == 'h014 || in_range(offset, 'h040, 'h058) ||
-            in_range(offset, 'h100, 'h138) || in_range(offset, 'h140, 'h17C) ||
-            in_range(offset, 'h180, 'h19C)) begin
-          return MAP_WRITABLE;
-        end
-        if (offset == 'h000 || offset == 'h004 || offset == 'h00C || offset == 'h018 ||
-            offset == 'h01C || offset == 'h060 || offset == 'h064) begin
-          return MAP_READ_ONLY;
-        end
-        return MAP_UNMAPPED;
-      end
-      1: begin
-        if (in_range(offset, 'h000, 'h03C)) return MAP_WRITABLE;
-        if (in_range(offset, 'h040, 'h09C) || in_range(offset, 'h100, 'h23C)) return MAP_READ_ONLY;
-        return MAP_UNMAPPED;
-      end
-      2: begin
-        if (in_range(offset, 'h000, 'h044) || offset == 'h080 || offset == 'h084) return MAP_WRITABLE;
-        if (in_range(offset, 'h100, 'h17C)) return MAP_READ_ONLY;
-        return MAP_UNMAPPED;
-      end
-      3: begin
-        if (in_range(offset, 'h000, 'h0FC)) return MAP_WRITABLE;
-        if (in_range(offset, 'h100, 'h50C)) return MAP_READ_ONLY;
-        return MAP_UNMAPPED;
-      end
-      4: begin
-        if (offset == 'h000) return MAP_WRITABLE;
-        if (in_range(offset, 'h004, 'h00C) || in_range(offset, 'h100, 'h10C) ||
-            in_range(offset, 'h120, 'h12C) || in_range(offset, 'h140, 'h14C) || offset == 'h160) begin
-          return MAP_READ_ONLY;
-        end
-        return MAP_UNMAPPED;
-      end
-      5: begin
-        if (offset < 8 * ACTION_ROWS) return MAP_WRITABLE;
-        if (in_range(offset, 'h400, 'h434) || offset == 'h440) return MAP_READ_ONLY;
-        return MAP_UNMAPPED;
-      end
-      6: return offset <= 'h004 ? MAP_READ_ONLY : MAP_UNMAPPED;
-      7: return offset <= 'h1FC ? MAP_READ_ONLY : MAP_UNMAPPED;
-      default: return MAP_READ_ONLY;
-    endcase
-  endfunction
-
   longint map_reads = 0;
   longint map_refused_writes = 0;
 
