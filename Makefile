@@ -146,7 +146,7 @@ pnr:
 	exit $$status
 
 # GATE-LEVEL CHECKS (outside CI)
-# Both checks use the block netlist of make synth TT_SIZE=reduced in the same BUILD.
+# Every check uses the block netlist of make synth TT_SIZE=reduced in the same BUILD.
 GATE_DIR ?= $(BUILD)/gate
 GATE_NETLIST ?= $(SYNTH_DIR)/results/asap7/tattler_tcu/reduced/1_2_yosys.v
 GATE_SEED ?= 1

@@ -82,11 +82,11 @@ export TNS_END_PERCENT = 100
 
 # CLOCK TREE AND HOLD REPAIR
 # The repair after clock-tree synthesis runs in syn/cts_repair.tcl, once the port budgets count
-# from the unit's own clock tree. Padding every hold endpoint up to the margin takes 5,627 buffers
-# in tt_prescale, 22 % of its instances, against the flow's limit of 20 %.
+# from the unit's own clock tree. Padding every hold endpoint up to the margin takes more buffers
+# in tt_prescale than the flow's limit of 20 % of the instances.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(TT_ROOT)/syn/cts_repair.tcl
 export TT_MAX_BUFFER_PERCENT = 100
-# Detailed route with extracted parasitics takes up to 24.8 ps (tt_token) of the hold slack left
-# by the repair after global route, so both repairs leave this much hold slack at BC.
+# Detailed route with extracted parasitics takes part of the hold slack left by the repair after
+# global route (the hold drop of syn/report_pnr.py), so both repairs leave this much at BC.
 export HOLD_SLACK_MARGIN = 40

@@ -2,6 +2,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -17,8 +18,9 @@ ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:
 # so the flow's worst slack over both corners must match the per-corner figures to within the
 # rounding of the two reports.
 TOLERANCE = 0.5
-# The requirements allow a layout of at most this many standard cells.
-CELL_LIMIT = 40000
+CELL_LIMIT = 40000  # standard cells of one layout run
+# STA reports a slack of 1e30 where no path is timed.
+NO_PATH = 1e6
 
 
 def read_metric(path, key):
@@ -26,7 +28,7 @@ def read_metric(path, key):
         metrics = json.loads(read_report(path))
     except json.JSONDecodeError as error:
         raise ReportError(f"{path}: {error}")
-    if not isinstance(metrics.get(key), (int, float)):
+    if not isinstance(metrics.get(key), (int, float)) or not math.isfinite(metrics[key]):
         raise ReportError(f"{path}: no figure {key}")
     return metrics[key]
 
@@ -121,6 +123,14 @@ def main():
         for corner in ("WC", "BC"):
             if sta[f"{check} {corner} worst slack"] < 0:
                 failures.append(f"negative {check} slack at {corner}")
+            if abs(sta[f"{check} {corner} worst slack"]) >= NO_PATH:
+                failures.append(f"no {check} path timed at {corner}")
+
+    # The per-corner figures are rounded to 0.1 ps, so a violation below 0.05 ps shows only in
+    # the flow's unrounded worst slack.
+    for check, flow in (("setup", flow_setup), ("hold", flow_hold)):
+        if flow < 0:
+            failures.append(f"negative {check} slack in the flow's final report ({flow} ps)")
     for failure in failures:
         print(f"report_pnr: {args.design}: {failure}", file=sys.stderr)
     return 1 if failures else 0
