@@ -66,10 +66,12 @@ total negative slack of setup and of hold at WC and at BC. It fails when:
 * the layout, a report, a stage log, an elapsed time or a figure of the final metrics is missing,
   a line of ``6_tt_sta.txt`` does not parse, or ``6_tt_sta.txt`` is older than ``6_final.odb``
 * a net is unrouted or the detailed router left a DRC violation
-* a setup or hold slack is negative at WC or at BC
+* a setup or hold slack is negative at WC or at BC, or the flow's final metrics give a negative
+  worst slack (which catches a violation smaller than the 0.1 ps rounding of ``6_tt_sta.txt``)
+* a check at a corner times no path (a slack of 10^6 ps or more)
 * the worst slack of a check over both corners differs by more than 0.5 ps from the flow's final
   metrics, which would mean that the two timing runs did not time the same layout
-* the unit has more than 40,000 standard cells, the layout size that the requirements allow.
+* the unit has more than 40,000 standard cells (macros, tap, filler and decap cells not counted).
 
 It also prints the worst hold slack after global route and its drop to the final hold slack at BC,
 which is what ``HOLD_SLACK_MARGIN`` must cover.
@@ -209,8 +211,8 @@ worst setup slack of the design is 1,024.6 ps at WC. Before any hold repair, hol
 endpoints (worst -21.0 ps, total -4,763.5 ps), the block outputs under the minimum output delay of
 -50 ps among them.
 
-Unit runs at reduced size
--------------------------
+Cells and timing at the reduced size
+------------------------------------
 
 The same figures at the reduced size, from ``make synth TT_SIZE=reduced`` on commit 2fa5e24.
 
