@@ -37,7 +37,9 @@ widths at every size, and bits of rows or patches beyond the build's count read 
 Ports
 -----
 
-Every port is synchronous to ``clk_i`` except ``rst_ni``.
+Every port is synchronous to ``clk_i`` except ``rst_ni``, which can be asserted at any time.
+Its release must meet the input budgets below, as from a reset synchronizer clocked by
+``clk_i``, because the recovery and removal checks of the block's registers assume them.
 
 ==========================  ===  =============  ===================================================
 Port                        Dir  Width          Description
@@ -74,7 +76,7 @@ edge as it reaches the register beyond the port, which hangs on the same clock t
 own registers.
 
 =========  ===================================================  ======================================
-Budget     Inputs other than ``clk_i``, ``rst_ni`` included     Outputs
+Budget     Inputs (every one but ``clk_i``)                     Outputs
 =========  ===================================================  ======================================
 delay      driven from a register clocked by ``clk_i`` through  reach the register beyond through at
            at most 800 ps of logic after its clock edge         most 800 ps of logic before its next
@@ -84,8 +86,6 @@ hold       old value held for at least 50 ps after that edge    old value held b
 drive      as by a ``BUFx2_ASAP7_75t_R`` cell                   into a load of at most 4 fF
 =========  ===================================================  ======================================
 
-The output hold is a minimum output delay of -50 ps, so that the budgets compose where an output
-of one block drives an input of another.
 
 Clock, crossings and phases
 ---------------------------
@@ -517,13 +517,14 @@ Start-up access
 
 The lane tables are initialised in the start-up interval, so a ``TABLE_DATA`` access whose
 software slot lies in the start-up interval is refused with ``pslverr_o``, as an access to an
-unmapped address is: a read returns zero and a write has no effect. An access whose slot lies in
-crossing 255 completes in the phase-0 cycle of crossing 256 and is refused, although
+unmapped address is. A refused read returns zero, and a refused write has no effect. An access
+whose slot lies in crossing 255 completes in the phase-0 cycle of crossing 256 and is refused,
+although
 ``STATUS.running`` already reads one in that cycle. Software that sets up its first table access
-only after ``STATUS.running`` reads one is never refused for this reason. The plan of the block
-had the APB port answer nothing until the initialisation ends. We refuse instead, so that no
-access waits for the initialisation. Every other access is taken in the start-up interval, also in the first
-cycle after reset ends.
+only after ``STATUS.running`` reads one is never refused for this reason. Refusing these accesses,
+rather than holding ``pready_o`` low until the initialisation ends, keeps every access within its
+wait. Every other access is taken in the start-up interval, also in the first cycle after reset
+ends.
 
 Access waits
 ------------

@@ -34,7 +34,9 @@ beyond the build's count read as zero.
 Ports
 -----
 
-Every port is synchronous to ``clk_i`` except ``rst_ni``.
+Every port is synchronous to ``clk_i`` except ``rst_ni``, which can be asserted at any time.
+Its release must meet the input budgets below, as from a reset synchronizer clocked by
+``clk_i``, because the recovery and removal checks of the block's registers assume them.
 
 ==========================  ===  ==================  ==================================================
 Port                        Dir  Width               Description
@@ -74,7 +76,7 @@ outside the block must meet. Every figure counts from the clock edge as it reach
 register beyond the port, which hangs on the same clock tree as the block's own registers.
 
 =========  ===================================================  ======================================
-Budget     Inputs other than ``clk_i``, ``rst_ni`` included     Outputs
+Budget     Inputs (every one but ``clk_i``)                     Outputs
 =========  ===================================================  ======================================
 delay      driven from a register clocked by ``clk_i`` through  reach the register beyond through at
            at most 800 ps of logic after its clock edge         most 800 ps of logic before its next
@@ -84,10 +86,8 @@ hold       old value held for at least 50 ps after that edge    old value held b
 drive      as by a ``BUFx2_ASAP7_75t_R`` cell                   into a load of at most 4 fF
 =========  ===================================================  ======================================
 
-The block therefore delivers an output no later than 1,928 ps after its own clock edge, which is
-the 2,778 ps period less the output delay budget and the 50 ps setup uncertainty. The output hold
-is a minimum output delay of -50 ps, so that the budgets compose where the output of one unit
-drives the input of another.
+An output is therefore valid no later than 1,928 ps after the clock edge, which is the 2,778 ps
+period less the output delay budget and the 50 ps setup uncertainty.
 
 Clock, crossings and phases
 ---------------------------
@@ -322,8 +322,8 @@ Rule               Blocks an Initiate in slot ``n`` when
 =================  =====================================================================================
 token              no token is available (see Order of events)
 history            the history credit is used up (see Order of events, step 6)
-minimum gap        fewer than ``MIN_GAP`` slots without Initiate lie since the last Initiate, and
-                   nothing before the first Initiate after reset
+minimum gap        fewer than ``MIN_GAP`` slots without Initiate lie since the last Initiate. The
+                   rule blocks nothing before the first Initiate after reset
 bucket ``i``       ``BUCKETi_PERIOD != 0`` and the bucket level is ``>= BUCKETi_SIZE``
 run of four        slots ``n-1``, ``n-2`` and ``n-3`` all carry Initiates
 response           a response waits, and slots ``n-1`` and ``n-2`` both carry Initiates
@@ -733,8 +733,9 @@ swap counts from there.
      - 2
      - nothing, decided in ``tt_regs``
    * - unmapped address of pages 1 to 7
-     - of its page
-     - the unit of its page, which refuses it within the longest wait of that page's registers
+     - 10, 576, 6, 4
+     - the unit of its page, which refuses it within 10 cycles on page 1, 576 on pages 2 to 5, 6
+       on page 6 and 4 on page 7
    * - page-0 read
      - 5
      - the read slot, phases 1 to 7
@@ -755,7 +756,7 @@ swap counts from there.
    * - page 1 (link receiver)
      - 10
      - the link unit's answer, phases 0 to 3
-   * - staging words
+   * - staging words, ``GLITCHES`` write
      - 17
      - a row request before it
    * - ``GLITCHES`` read
@@ -764,7 +765,7 @@ swap counts from there.
    * - ``ROW_READ``
      - 24
      - a row request before it and the next phase-0 slot of the class RAMs that no bank flip takes
-   * - other page-3 reads
+   * - other page-3 reads, write to a ``RAW``, ``ACCEPTED``, ``MB_RAW`` or ``MB_ACCEPTED`` word
      - 4
      - nothing
    * - ``RECLAIM`` write
@@ -885,7 +886,7 @@ Offset    Name                  Access  Reset       Content
                                                     pointer reset pending, [9] crossing-ID load pending,
                                                     [10] active luminosity table (see Live registers)
 0x010     IRQ_STATUS            W1C     0           sticky fault bits (table below)
-0x014     IRQ_ENABLE            RW      0           [14:0], ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE
+0x014     IRQ_ENABLE            RW      0           [14:0], ``irq_o`` follows the OR of IRQ_STATUS AND IRQ_ENABLE (see Sticky bits and interrupt)
 0x018     XNUM                  RO      0           current port crossing number
 0x01C     XID                   RO      0           [11:0] local crossing ID, [31:16] event address
 0x040     SWAP_AT               RW      0           configuration swap request
@@ -988,7 +989,7 @@ Offset     Name                Access  Reset  Content
 0x004      STALE               RC      0      [31] valid, [23:12] token, [11:0] crossing ID,
                                                 zero when the stale FIFO is empty
 0x008      FREE_COUNT          RO      0      live count of free tokens
-0x00C      ALLOCATED_COUNT     RO      N      live count of allocated tokens (token 0 included)
+0x00C      ALLOCATED_COUNT     RO             live count of allocated tokens (token 0 included), ``N_TOKENS`` at reset
 0x100+4s   RET_VALID[s]        RO      0      counter, s = 0 Level-1, 1 Level-2, 2 DAQ, 3 reclaim
 0x120+4s   RET_UNKNOWN[s]      RO      0      counter
 0x140+4s   RET_DUPLICATE[s]    RO      0      counter
