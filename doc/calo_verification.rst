@@ -37,6 +37,9 @@ default    16     16           256         16               every test but the h
 small      8      4            64          8                the lower ends of the ranges
 align32    16     32           256         10               the upper end of the alignment depth
 hot        16     16           256         8                hot-tower windows of 256 crossings
+mid        12     13           128         10               values inside the ranges (``smoke``,
+                                                            ``random_energy``, ``phases``,
+                                                            ``readout_rate``)
 =========  =====  ===========  ==========  ===============  ======================================
 
 Tests
@@ -84,6 +87,9 @@ Test                  Stimulus and what it checks
                       software slot is in crossing 255 (refused) or 256
 ``words_edges``       thresholds at 0 and at their maximum, total Et of 65,280, tied patches, a link
                       with all 16 towers masked
+``regmap``            unmapped and read-only words refused in the start-up interval and while
+                      running, rows beyond ``N_ETA`` reading zero with faults on every link, and
+                      counter reads in phases 0 and 1 of a snapshot crossing
 ====================  ==========================================================================
 
 The unit testbench of ``tt_calo_cluster`` (``dv/calo/unit``) drives the unit's ports with the timing
@@ -136,6 +142,13 @@ Known weaknesses
 * The hot-tower window of the shipped build (2^16 crossings) ends in no test. The window logic is
   tested in the hot build (2^8) and the window width only changes the counter width and the
   window-end compare.
+* The clear of the header RAM after reset (design review C2) is exercised by no test. Every
+  header word of the simulation RAM starts at a random value, so a stale header would answer OK
+  only if its event address matched the request and its complete bit were set. The tests that
+  reset in mid-run request crossings stored since the reset or never stored, and no mutant removes
+  the clear.
+* The largest ring of any build is 256 slots. ``RING_DEPTH`` 1024, the upper end of its range, is
+  elaborated by ``make lint`` and runs in no test.
 * The request stream is driven by the testbench, so its AXI4-Stream rules are not checked on the
   requester side, only the block's ``tready``.
 * No counter is moved to its wrap and ``XNUM`` does not wrap in any test.

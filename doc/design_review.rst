@@ -5,8 +5,7 @@ We worked concrete cases through the planned design against the requirements and
 fault that a case could show. R1 to R11 and S1 to S3 are faults of the plan. S4 to S7 were found
 in the RTL, S4 and S5 by an analysis of the longest APB waits, S6 by a reading of the command slot
 and S7 by a test of the rate window ends, and the fixes of S4 and S5 changed the specification.
-S8 was found by a probe of the requests written before crossing 0, and S9 and S10 by a reading of
-the layout constraints and the layout check. The table gives each fault, its fix and the test or
+S8 was found in the RTL, and S9 and S10 in the layout constraints and the layout check. The table gives each fault, its fix and the test or
 run that covers it.
 
 Faults and fixes
@@ -62,9 +61,10 @@ Faults and fixes
      - high
      - The crossing-ID counter is loaded at a programmed crossing. Slots are addressed by
        crossing ID and preloaded with placeholders, and an arrival-offset change counts one slip.
-     - ``reset`` (resets in mid-traffic, crossing-ID loads), ``links`` (slips of one crossing
-       either way), ``realign`` (links numbered by their own counter through resets of the block,
-       realigned by a crossing-ID load, and a one-crossing move either way after it)
+     - ``realign`` (links numbered by their own counter through resets of the block, realigned by
+       a crossing-ID load, and a one-crossing move either way after it), ``links`` (slips of one
+       crossing either way). ``reset`` runs resets in mid-traffic and crossing-ID loads with links
+       that follow the block, so it cannot show the slip.
    * - R6
      - A second swap requested during the class-bank copy activates a bank that is half old and
        half new.
@@ -149,8 +149,9 @@ Faults and fixes
      - high
      - A read takes any cycle without a scrub write, at most one every 16 cycles while the scrub
        runs, so a read waits at most 26 cycles and the scrub ends by ``r+975``.
-     - ``lumi_swap_scrub``, ``lumi_scrub_read``, ``wait_worst`` (4,095 stale bins with reads back
-       to back), SVA ``read_issued_in_time``, ``scrub_within_cycles`` and
+     - ``lumi_swap_scrub``, ``lumi_scrub_read``, ``wait_worst`` (stale bins read back to back, with
+       one polarization per interval so that all but one bin go stale, which the test prints and
+       does not check), SVA ``read_issued_in_time``, ``scrub_within_cycles`` and
        ``scrub_done_at_lumi_limit``
    * - S6
      - After the wrap of the 32-bit crossing number, every 2^32 crossings (107 s), ``cmd_valid_o``
@@ -179,8 +180,9 @@ Faults and fixes
      - high
      - The distance and the crossing of a late request are taken from a base crossing that reads 1
        until crossing 0 starts and the number of the next crossing from then on.
-     - ``early_requests`` of both blocks (late values 0 and 0xFFFFFFFF and the value 1, written
-       before the locking strobe and between it and crossing 0), SVA ``request_base`` and
+     - ``early_requests`` of both blocks (late values 0 and 0xFFFFFFFF and the value 1, and 2 in
+       Tattler-TCU, written before the locking strobe, and in Tattler-TCU a ``PTR_RESET_AT``
+       written between it and crossing 0 on one seed), SVA ``request_base`` and
        ``no_raise_at_crossing_0`` in ``tt_regs_timebase``
    * - S9
      - Two units joined at a port. The constraints gave every output a minimum output delay of
@@ -195,9 +197,9 @@ Faults and fixes
      - ``make pnr`` of the units laid out with these constraints ("Synthesis and timing", section
        "Layout results", which names the units not yet laid out again)
    * - S10
-     - A unit with hold slack -3 ps at WC and +15 ps at BC. The layout check failed only on setup
-       at WC and hold at BC, and its cross-check with the flow took the worst slack over both
-       corners, so the unit passed.
+     - A unit with hold slack -3 ps at WC and +15 ps at BC would have passed. The layout check
+       failed only on setup at WC and hold at BC, and its cross-check with the flow took the worst
+       slack over both corners.
      - medium
      - ``syn/report_pnr.py`` fails on a negative setup or hold slack at either corner and prints
        all four.
@@ -210,23 +212,26 @@ Runs
 
 Every test named in the table is part of ``make test``, the ``tt_link_rx`` unit test ``flush``
 included, and all of them passed in ``.ci/run`` on commit 2fa5e24 ("Verification", section
-"Results"). The SVA properties named in the table are bound into the units in every top-level
-test, and those of R1 also into every ``tt_token`` unit test. ``make model`` found no error and
+"Results"). The SVA properties named in the table are written in the RTL, or bound in for those
+of R1, which also run in every ``tt_token`` unit test. They are active in every top-level test
+except for a few crossings in which ``xnum_wrap`` and ``counter_carry`` turn them off to move a
+counter, well away from the cases the rows name. ``make model`` found no error and
 ``make model-faults`` showed each of its three weakened copies failing on commit 9bda43b
 ("Protocol model", section "Sizes and results").
 
 R9 is covered by its fix, not by its estimate. The block at the reduced size (129,979 cells in
 ``make synth TT_SIZE=reduced`` on commit 2fa5e24) is about twice the estimate in the failing case,
-which is why ``make pnr`` lays out the units one by one ("Synthesis and timing", sections "Unit
-runs at reduced size" and "Layout results").
+which is why ``make pnr`` lays out the units one by one ("Synthesis and timing", sections "Cells
+and timing at the reduced size" and "Layout results").
 
 Tattler-CALO
 ------------
 
 The plan of Tattler-CALO had the same treatment before its RTL was written. C1 to C5 are faults
-of that plan, and each fix is part of "Tattler-CALO interface specification". Every test named in
-these rows passed in ``.ci/run`` on commit 2fa5e24 ("Tattler-CALO verification", section
-"Results").
+of that plan. Each fix is part of "Tattler-CALO interface specification", or of "Tattler-CALO unit
+boundaries" where it is internal to the units (the write phases of C1 and the write watch of C2).
+Every test named in these rows passed in ``.ci/run`` on commit 2fa5e24 ("Tattler-CALO
+verification", section "Results").
 
 .. list-table::
    :header-rows: 1
@@ -257,7 +262,8 @@ these rows passed in ``.ci/run`` on commit 2fa5e24 ("Tattler-CALO verification",
        write and completed at stage O, the ring watches its own writes from the header read on,
        and the header RAM is cleared after reset.
      - ``readout_age`` (every slot age from RING_DEPTH-10 to RING_DEPTH+4, requests right after
-       reset and for crossings still in the pipeline)
+       reset and for crossings still in the pipeline). The clear of the header RAM after reset is
+       exercised by no test ("Tattler-CALO verification", section "Known weaknesses").
    * - C3
      - With one read slot per crossing a 36-beat record takes eight crossings, so a queue of
        requests outlives the ring, and with Tattler-TCU's future window of 300 every request is

@@ -57,7 +57,7 @@
     rec_ready_pct = 100;
     req_valid_pct = 100;
 
-    // at the edge of the reach, with the FIFO filled and drained
+    // twenty requests in one crossing, filling the FIFO
     for (int i = 0; i < 20; i++) request_crossing(q - RING_DEPTH + 25 + i, q, 1'b1);
     drain_records(400);
     snapshot_and_read();

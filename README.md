@@ -75,7 +75,7 @@ The ports, timing, formats, register map and every rule that verification needs 
 | `dv/model/` | Tattler-TCU C reference model and its self-test |
 | `dv/calo/` | Tattler-CALO testbench, C reference model, unit testbench of `tt_calo_cluster`, cover points and known issues |
 | `dv/unit/` | unit testbenches of `tt_token` and `tt_link_rx`, with their shared helpers |
-| `dv/gate/` | testbench of the netlist started from X |
+| `dv/gate/` | testbench of the netlist started from X, and Verilator models of the two flop cells with their check against the flow's |
 | `dv/coverage/` | test-plan cover points, coverage exclusions and known shortfalls |
 | `dv/mutants/` | mutant table and resolutions |
 | `dv/tests/` | list of known failing tests (empty) |
@@ -85,6 +85,8 @@ The ports, timing, formats, register map and every rule that verification needs 
 | `doc/` | specification and design notes |
 | `syn/` | OpenROAD flow configuration, constraints and report scripts |
 | `sw/include/` | register headers `tt_regs.h` (Tattler-TCU) and `tt_calo_regs.h` (Tattler-CALO) |
+| `scripts/` | CI steps, coverage, mutant and protocol-model scripts |
+| `.ci/` | `run`, the CI entry point |
 
 ## Running
 
@@ -163,7 +165,7 @@ listed here, with the section that gives the detail.
 - The block is larger than the design review expected: 129,979 cells at the reduced size against
   the estimate of 60,000 to 70,000 of fault R9 ("Design review", section "Faults and fixes"), so
   the units are laid out one by one. No layout of the whole block exists. The port budgets of the
-  unit layouts now compose for hold (every output holds its old value for 50 ps plus the hold
+  unit layouts compose for hold (every output holds its old value for 50 ps plus the hold
   uncertainty, as every input assumes), but the skew between the clock trees of two units is
   timed by no run ("Synthesis and timing", section "Known limits").
 - `tt_link_rx` and `tt_lumi` have not been laid out with the present constraints, because the runs
@@ -197,7 +199,7 @@ listed here, with the section that gives the detail.
 - The Murphi model checks the crossing-level order of events, not the cycle-level schedule of the
   token state RAM ("Protocol model", section "What it leaves out").
 - At gate level the hot and stuck bits of `IRQ_STATUS` are checked only while clear, because only
-  `rates` raises them and `make gate` does not run it.
+  `rates` and `rate_windows` raise them and `make gate` runs neither.
 - Seeds are fixed. The last sweep of every top-level test over further seeds was made on an
   earlier commit, before the APB wait rules and the fixes of S6 and S7 ("Verification", section
   "Known weaknesses").
@@ -292,6 +294,9 @@ which ran both blocks.
   request order and one per request) is not finished, so `make formal` has no Tattler-CALO task.
   The ring's order and content are checked in simulation by the model and the testbench's
   assertions.
+- The clear of the header RAM after reset (design review C2) is exercised by no test, and
+  `RING_DEPTH` 1024, the upper end of its range, runs in no test (the largest ring tested has 256
+  slots) ("Tattler-CALO verification", section "Known weaknesses").
 - The hot-tower window of the shipped build (2^16 crossings) ends in no test. The window logic is
   tested with windows of 2^8 crossings in the hot build ("Tattler-CALO verification", section
   "Known weaknesses", which lists the other weaknesses of the tests).
