@@ -2,7 +2,7 @@ Code coverage
 =============
 
 We measure how much of the RTL the tests reach with Verilator's line coverage and the SVA cover
-properties of the test plan. ``make test`` builds the four variants of the top-level testbench and
+properties of the test plan. ``make test`` builds the five variants of the top-level testbench and
 the unit testbenches of ``tt_token`` and ``tt_link_rx`` in their two configurations with
 ``--coverage-line --coverage-user``. Every test that passes leaves its data in
 ``build/tb/<variant>/coverage`` or ``build/unit/coverage``. ``make coverage`` runs
@@ -32,9 +32,10 @@ builds by source position, so a line or an arm is hit when any variant hit it.
 
 Verilator 5.052 files the arms of a lone ``if`` (with its implicit ``else``) and of ``?:`` as branch
 points, but the arms of an ``if``/``else if`` chain and the items of a ``case`` as line points with
-the comments ``if``, ``elsif``, ``else`` and ``case``. We count a branch for every branch point and
-for every line point with one of those comments, so the ``default`` item of a ``case`` counts as
-well. The fall-through of a ``case`` without a ``default`` has no point and is not counted.
+the comments ``if``, ``elsif``, ``else`` and ``case``. The two arms of ``?:`` carry the comments
+``cond_then`` and ``cond_else``. We count a branch for every branch point and for every point with
+one of these six comments, so the ``default`` item of a ``case`` counts as well. The fall-through
+of a ``case`` without a ``default`` has no point and is not counted.
 Continuous assignments carry no line point, and generate branches that no build elaborates (the
 macro tiles of ``tt_ram_sp``) are not measured.
 
@@ -70,10 +71,10 @@ Uncovered code
 --------------
 
 No line was missed. The summary lists one branch arm that no test reached, line 393 of
-``tt_token``: the state RAM schedule with no phase bit set and no initialisation running.
+``tt_token``. It is the fall-through of the state RAM schedule after the last phase, taken with no
+phase bit set and no initialisation running.
 
-The arm of ``tt_token`` is the fall-through of the state RAM schedule after the last phase. The
-phase bits come from ``tt_phase_copy``, a register that has exactly one bit set from the second
+The phase bits come from ``tt_phase_copy``, a register that has exactly one bit set from the second
 cycle after reset on, and is all zero only in the first, when the initialisation of the state RAM is
 already running and takes the first branch. We read this in the RTL. The assertions of
 ``tt_phase_copy`` check in every test that the copies agree with the phase and hold at most one set
@@ -87,9 +88,16 @@ The plan has 33 points, one property each, and every one was hit.
 ``known_shortfalls.txt`` lists none, so a missed point fails the run. The case "APB access and a
 background copy on one table" is measured on the action table, the one table of the block with a
 bank copy after a swap (``tt_cmd.access_waits_copy``). The class table flips its rows in one cycle
-instead, and ``tt_class.access_waits_flip`` counts the row requests that wait for that flip.
-``tt_class_busy.read_after_update`` and ``tt_regs_irq.clear_spares_new_bit`` are compiled as well but
-are not points of the plan.
+instead.
+
+The units of the block carry 36 ``TT_COVER`` properties. The three that are not points of the plan
+are compiled as well and listed after the plan in the summary:
+
+* ``tt_class.access_waits_flip``, a row request that waits for the flip of the class table
+* ``tt_class_busy.read_after_update``, a glitch-counter read in phase 0 of a crossing in which the
+  counters are updated
+* ``tt_regs_irq.clear_spares_new_bit``, an ``IRQ_STATUS`` clear in phase 0 that spares a bit set
+  in the same cycle
 
 Exclusions
 ----------
@@ -123,7 +131,8 @@ on its own in a new build folder, the target fails and asks for ``make test`` fi
 merged database to ``build/cov/merged.dat``.
 
 The instrumented simulators are compiled like the plain ones, at ``-O1`` for the top level. The
-coverage points made the tests about 1.9 times slower when this was measured on an earlier commit,
-well inside their limits. ``make test-long``, ``make test-top``, ``make test-unit`` and the mutants
-build without coverage, and a plain build in the same folder makes the data of its variant stale. A
-simulator run by hand writes ``coverage.dat`` into its working folder.
+coverage points slow the tests down, and ``make test`` runs only the instrumented simulators, so the
+wall-clock limits of the test lists apply to them. ``make test-long``, ``make test-top``,
+``make test-unit`` and the mutants build without coverage, and a plain build in the same folder
+makes the data of its variant stale. A simulator run by hand writes ``coverage.dat`` into its
+working folder.

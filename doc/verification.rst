@@ -5,17 +5,17 @@ The top-level testbench drives ``tattler_tcu`` through its ports only and compar
 reference model, which it calls over DPI-C. Every event of a port crossing is reported to the model
 in cycle order, the model then runs the crossing, and its results are compared with what the block
 presents. Rules that the model does not predict, or that we want checked by a second implementation,
-are checked by the testbench itself from the interface specification. The testbench reads no value
-from inside the block, with three exceptions that set up a case and never give an expected
-value. ``lumi_swap_scrub`` times its accesses by the scrub's busy net, ``xnum_wrap`` moves the
-crossing-number counter forward and reads the marker to show that the wrap is reached, and
-``counter_carry`` moves the 48-bit event counters to just below 2^32 and tells the model the same
-move.
+are checked by the testbench itself from the interface specification.
 
-``tt_token`` and ``tt_link_rx`` also have unit testbenches with references of their own. SymbiYosys
-proves token conservation at small pools and response ordering at the full FIFO depth, the same
-properties run as concurrent SVA in simulation, and one-line RTL mutants show that the tests catch
-faults.
+The testbench reads no value from inside the block, with three exceptions that set up a case.
+``lumi_swap_scrub`` times its accesses by the scrub's busy net. ``xnum_wrap`` moves the
+crossing-number counter forward and reads the marker to show that the wrap is reached. Neither
+takes an expected value from the block. ``counter_carry`` checks ``u_dut.u_prescale.snap_busy_o``
+for a running snapshot, reads every ``RAW``, ``ACCEPTED``, ``INPUT_COUNT``, ``MB_RAW`` and
+``MB_ACCEPTED`` counter, sets it to ``CARRY_TARGET`` (0xFFFFFFFC) and moves the model's counter by
+``CARRY_TARGET`` less the value read. The testbench's own minimum-bias count moves with ``MB_RAW``.
+The step is taken from the block's value, so a mismatch before the move is kept and no fault is
+hidden.
 
 Testbench
 ---------
@@ -28,7 +28,9 @@ it writes.
 ============================  ====================================================================
 File                          Content
 ============================  ====================================================================
-``tt_tb_pkg.sv``              DPI-C imports, register addresses, frame CRC, random number generator
+``tt_tb_pkg.sv``              DPI-C imports, register addresses, frame CRC
+``tt_tb_random.svh``          xorshift random number generator, included by the package (and by the
+                              Tattler-CALO testbench)
 ``tt_tb.sv``                  clock, reset, DUT, timebase and crossing IDs, verdict and figures
 ``tt_tb_drivers.svh``         strobe, links, busy, luminosity, streams and APB drivers
 ``tt_tb_monitor.svh``         sampling, model calls and the scoreboards
@@ -51,17 +53,29 @@ File                          Content
 ``tt_tb_tests_early.svh``     requests written before crossing 0 while the strobe is held low
 ``tt_tb_tests_rows.svh``      class rows never written since reset
 ``tt_tb_tests_access.svh``    luminosity swaps during the scrub, accesses in the start-up interval
+``tt_tb_tests_wrap.svh``      crossing-number counter moved forward to its wrap
+``tt_tb_tests_staging.svh``   action-mask staging register, high-word latch of the 48-bit counters
+                              and bins
+``tt_tb_tests_edges.svh``     value writes and ID loads around a raise, a late request replaced,
+                              ``IRQ_ENABLE`` bits 31:15, frames before crossing 0, reads in the
+                              scan crossing with the stale FIFO full
+``tt_tb_tests_worst.svh``     bin reads back to back through the luminosity scrub, ``RECLAIM``
+                              with the response FIFO nearly full
+``tt_tb_tests_windows.svh``   rate window ends, a swap in the last crossing of a window,
+                              ``AUTO_MASK`` clears around a window end
+``tt_tb_tests_mixed.svh``     ``INTERACTION_MASK`` at the build's class count
+``tt_tb_tests_counters.svh``  48-bit event counters moved to just below 2^32 and carried
 ``tt_tb_errors.cpp``          simulator error count, so an assertion failure ends with a verdict
 ``tt_tb.vlt``                 width waivers for testbench arithmetic
 ============================  ====================================================================
 
 Every test starts from a random initial state. The simulators are built with ``--x-assign unique
---x-initial unique``, and each run gets ``+verilator+rand+reset+2`` with a seed taken from the
-test name and recorded in the first line of its log, so a failure repeats. The reset falls 1 ps
-after time zero, so every flop leaves its random value through the asynchronous reset before the
-first clock edge, as in silicon. Verilator gives every word of an array the same random value, so
-the flop array of ``tt_ram_sp`` fills each word with ``$urandom`` in an ``initial`` block under
-``ifdef VERILATOR``, following ``+verilator+seed``. The stimulus comes from a private xorshift
+--x-initial unique``, and each run gets ``+verilator+rand+reset+2`` with a seed taken from the test
+name. The seed is recorded in the first line of the log, so a failure can be repeated. The reset
+falls 1 ps after time zero, so every flop leaves its random value through the asynchronous reset
+before the first clock edge, as in silicon. Verilator gives every word of an array the same random
+value, so the flop array of ``tt_ram_sp`` fills each word with ``$urandom`` in an ``initial`` block
+under ``ifdef VERILATOR``, following ``+verilator+seed``. The stimulus comes from a private xorshift
 generator seeded by ``+SEED``, so a test and seed give the same run on every machine.
 
 Verilator inlines every task and function at each call site and unrolls loops of up to 64
@@ -77,22 +91,22 @@ The model (``dv/model/tt_model.c``) follows the interface specification, section
 within a crossing", step by step. ``make model-selftest`` runs its self-test, whose expected values
 come from the same reading of the specification. The testbench calls it as follows:
 
-* ``tt_model_init`` once, with the build parameters;
+* ``tt_model_init`` once, with the build parameters
 * ``tt_model_early_cycle`` in every cycle before crossing 0, with the busy lines and the phase once
   locked, so the busy filter counts low samples from reset. From crossing 0 on,
-  ``tt_model_bad_strobe``, ``tt_model_frame`` and ``tt_model_busy`` in every cycle, and
-  ``tt_model_lumi`` at phase 0;
+  ``tt_model_bad_strobe``, ``tt_model_frame`` and ``tt_model_busy`` are called in every cycle, and
+  ``tt_model_lumi`` at phase 0.
 * ``tt_model_response``, ``tt_model_return`` and ``tt_model_record_taken`` for every accepted
-  response, return and reclaim write, and every record transfer;
+  response, return and reclaim write, and every record transfer
 * ``tt_model_apb_write_strobe`` and ``tt_model_apb_read`` for every completed APB access. A write
   returns the expected ``pslverr_o``. A read returns the expected data for its cycle, or
   ``pslverr_o``, or that either of two values may show, and ``tt_model_read_care`` gives the bits
-  to compare;
+  to compare.
 * ``tt_model_irq`` in every cycle, the level of ``irq_o`` registered from the ``IRQ_STATUS`` and
-  ``IRQ_ENABLE`` values of the cycle before;
+  ``IRQ_ENABLE`` values of the cycle before
 * ``tt_model_end_crossing`` at the last cycle of crossing ``q``, then ``tt_model_slot`` (slot
   ``q+1``), ``tt_model_record_pop``, ``tt_model_free_count`` and ``tt_model_resp_ahead`` (entries
-  ahead of a response accepted in ``q``);
+  ahead of a response accepted in ``q``)
 * ``tt_model_protocol_errors``, the count of stimulus the block should have refused (a third
   return in a crossing, a response before crossing 1024). The testbench fails on any count.
 
@@ -110,11 +124,11 @@ Checks
 Against the model:
 
 * the command word at phase 0 of every crossing from crossing 4, with ``cmd_valid_o`` low in
-  every other cycle;
-* every record transfer, in stream order;
-* every APB read other than the either-copy cases, the live registers at the cycle of the read
-  included, and ``pslverr_o`` of every access;
-* ``irq_o`` in every cycle after reset, and low during reset;
+  every other cycle
+* every record transfer, in stream order
+* ``pslverr_o`` of every APB access, and the data of every read that the model predicts, the live
+  registers at the cycle of the read included
+* ``irq_o`` in every cycle after reset, and low during reset
 * ``FREE_COUNT`` at quiet points, where all partitions are held busy, the streams have drained and
   the stale-token poller is held off.
 
@@ -122,25 +136,26 @@ From the specification, by the testbench alone:
 
 * the crossing-ID field of slot ``n`` equals the aligned ID of crossing ``n-4``, Ignore carries no
   fields, start-up slots carry Ignore, no fourth Initiate in a row, and the minimum gap where a test
-  enables it;
+  enables it
 * every record matches the token, crossing ID, DAQ command, mask, crossing number and event
   address of its Initiate, every Initiate yields one record, and the record's minimum-bias flag
-  equals the testbench's own minimum-bias counter for its crossing;
+  equals the testbench's own minimum-bias counter for its crossing
 * every response issued was accepted, and a valid response accepted in crossing ``a`` with ``k``
-  entries ahead is issued by slot ``a+4+3k``, inside the bound of ``4(k+1)`` crossings;
+  entries ahead is issued by slot ``a+4+3k``, inside the bound of ``4(k+1)`` crossings
 * the issued mask of every Initiate shares no partition with the busy vector of its crossing,
   which the testbench filters itself from the ``busy_i`` history it drove, with ``BUSY_HOLD``
-  taken from port crossing ``s+1`` of its swap;
+  taken from port crossing ``s+1`` of its swap
 * ``GLITCHES[p]`` and ``MB_RAW`` equal the testbench's own counts of the crossings before the
-  latest snapshot, read from ``s+4`` on;
+  latest snapshot, read from ``s+4`` on
 * ``STATUS`` locked, running and the five pending bits against the requests written (one crossing
   of margin around a raise), the busy bits low before the first raise, and the active luminosity
-  table against the number of luminosity swaps;
+  table against the number of luminosity swaps
 * ``irq_o`` low whenever ``IRQ_ENABLE`` is zero, and high within two cycles of an ``IRQ_STATUS``
-  read that shows an enabled bit;
+  read that shows an enabled bit
 * stream tready low before crossing 1024, at most one return per cycle and two per crossing, one
   response per crossing, records held until taken and carrying ``tlast``, and a closed record
-  presented in the next crossing whose tready is high throughout;
+  presented in the next crossing whose tready is high throughout
+* zero data from every read refused before crossing 1024
 * ``FREE_COUNT + ALLOCATED_COUNT = N_TOKENS``, ``ID``, ``PARAMS``, ``XNUM``, ``XID``, and the
   snapshot copies of ``INITIATES``, ``ABORTS``, ``ACCEPTS`` and ``RECORDS_SENT`` counted from the
   ports.
@@ -155,7 +170,7 @@ Running
 -------
 
 ``make test`` runs the unit tests of ``tt_token`` and ``tt_link_rx`` in their two configurations,
-then builds the four variants of the top-level testbench and runs the list in
+then builds the five variants of the top-level testbench and runs the list in
 ``dv/run_tests.py``. ``make test-long`` runs the 10^6-crossing token test. A single test runs as::
 
     build/tb/default/Vtt_tb +TEST=random +SEED=3
@@ -171,15 +186,18 @@ fail the run, and a listed test that passes is pointed out.
 ===========  ==================================  ==========================================
 Variant      Channels, classes, tokens, depth    Tests
 ===========  ==================================  ==========================================
-``default``  16, 64, 4096, 32                    every test
-``small``    4, 16, 256, 4                       every test except ``long``
-``narrow``   4, 64, 4096, 32                     every test except ``rates``, ``lumi_wide``,
-                                                 ``staging_latch``, ``xnum_wrap``,
-                                                 ``rule_edges``, ``wait_worst``,
-                                                 ``rate_windows``, ``early_requests`` and
-                                                 ``long``, seed 1 only
+``default``  16, 64, 4096, 32                    every test except ``interaction_classes``,
+                                                 and ``long`` in ``make test-long`` only
+``small``    4, 16, 256, 4                       every test except ``interaction_classes``
+                                                 and ``long``
+``narrow``   4, 64, 4096, 32                     every test except ``long``, ``rates``,
+                                                 ``lumi_wide``, ``xnum_wrap``,
+                                                 ``staging_latch``, ``rule_edges``,
+                                                 ``wait_worst``, ``rate_windows``,
+                                                 ``counter_carry`` and ``early_requests``,
+                                                 seed 1 only
 ``wide``     16, 16, 256, 4                      as ``narrow``
-``mid``      7, 24, 1024, 13                     ``smoke``, ``random``
+``mid``      7, 24, 1024, 13                     ``smoke`` and ``random``, seed 1 only
 ===========  ==================================  ==========================================
 
 The ``mid`` build takes values inside the ranges that the others leave out: two RAMs per lane row
@@ -204,7 +222,10 @@ Test                     Stimulus and what it checks
 ``tokens``               duplicate, unknown and stale returns, races, Abort behind 40 entries
 ``token_random``         random returns with faults, conservation checks at quiet points
 ``long``                 the same for 10^6 crossings (``make test-long`` only)
-``resp_bound``           saturating triggers and a full-rate response burst up to a full FIFO
+``resp_bound``           saturating triggers and a response in every crossing to one long-lived token,
+                         until a response has ``RESP_DEPTH - 8`` entries ahead or 1,500 crossings have
+                         passed, then a drain. The deepest response must have had ``RESP_DEPTH - 16``
+                         entries ahead or more, and the FIFO must drain to empty
 ``deadtime``             each deadtime rule alone, then together, with the veto counters
 ``history``              past and future windows 0 to 3 and 2,047, a stalled record stream
 ``lumi``                 bin sequences, swaps on a bin, idle bins, swaps on a trigger crossing
@@ -332,14 +353,14 @@ Test                     Stimulus and what it checks
                          a threshold of 65,534 and ``LINK_CTRL`` 2 (``STUCK0_MASK_EN`` alone).
                          ``AUTO_MASK`` clears completing in the window-end crossing, in the one before
                          and in the one after, each in a fixed crossing and phase
-``interaction_classes``  (narrow and wide) ``INTERACTION_MASK`` bits beyond the build's classes, then
-                         the last class with them. The past and future flags of every record are
-                         checked by the testbench as well as by the model
+``interaction_classes``  ``INTERACTION_MASK`` bits beyond the build's classes, then the last class with
+                         them. The past and future flags of every record are checked by the testbench as
+                         well as by the model
 ``counter_carry``        every ``RAW``, ``ACCEPTED`` and ``INPUT_COUNT`` counter and ``MB_RAW`` and
-                         ``MB_ACCEPTED`` moved to 0xFFFFFFFC in a quiet running crossing, the model
-                         told the same, then every class and minimum bias firing past 2^32. Both
-                         words of every counter read before and after the carry and compared with
-                         the model, and every high word must step by one
+                         ``MB_ACCEPTED`` moved to 0xFFFFFFFC in a quiet running crossing, the model's
+                         counters moved by the same step, then every class and minimum bias firing past
+                         2^32. Both words of every counter read before and after the carry and compared
+                         with the model, and every high word must step by one
 ``blank_rows``           class rows read after power-up, after swaps and writes in several orders, and
                          after a block reset, after which every row must read as zero and no slot may
                          Initiate. ``INPUT_COUNT`` of a class never active with a written row must count
@@ -412,12 +433,16 @@ Deliberate test bug       Change on a copy of the RTL          Caught by        
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL mutants of this block (M01 to M32), drawn by
-``scripts/mutants.py draw`` with ``shuf`` across the eight units, half of them on control lines, each with the first operator of a
-fixed list that fits its line. A row gives the old and new text and the tests that must catch it.
-New rows are appended, and a row whose line has left the units is removed with a resolution. ``make
-mutants`` (one make per mutant in ``make ci``) applies each mutant to a copy of the repository and
-runs its tests there. A mutant is killed when a test fails other than by its wall-clock limit. A
+The mutants are deliberate test bugs. Each is a one-line change that is applied to a copy of the
+RTL, never to the product. ``dv/mutants/mutants.tsv`` holds the 30 mutants of this block (M01 to
+M32). ``scripts/mutants.py draw`` picked their lines with ``shuf`` across the eight units, half of
+them on control lines, and gave each line the first operator of a fixed list that fits it. A row
+gives the old and new text and the tests that must catch it. New rows are appended, and a row whose
+line has left the units is removed with a resolution.
+
+``make mutants`` (one make per mutant in ``make ci``) copies ``rtl``, ``dv``, ``sw``, ``formal``,
+``scripts`` and the Makefile into the build folder for each mutant, applies the mutant to that copy
+and runs its tests there. A mutant is killed when a test fails other than by its wall-clock limit. A
 mutant that survives without a resolution, does not build, has lost its line, is decided by no test
 or only times out fails the target, and so do more than two waivers. ``dv/mutants/resolutions.tsv``
 holds the resolutions:
@@ -470,10 +495,11 @@ Make target         Target                        Result
                                                   ``irq_o`` compared in 20,096,294 cycles, 394,117
                                                   of them high
 ``make test``       every register read           353,486 of 385,020 reads compared with the model,
-                    predicted                     198,448 of them live. The others are error reads,
-                                                  38 reads that may return either of two values,
-                                                  and the reads of ``regmap``, checked for
-                                                  ``pslverr_o``
+                    predicted                     198,448 of them live. The others are error and
+                                                  refused reads, checked for ``pslverr_o`` (and a
+                                                  refused read for zero data), and 38 reads that
+                                                  may return either of two values, which are not
+                                                  compared
 ``make test``       no access waits past its      490,448 accesses checked against the bound of
                     bound (at most 64 crossings)  their kind, the longest 226 cycles (``ROW_WRITE``
                                                   during a swap). 1,439 token and luminosity
@@ -489,8 +515,7 @@ Make target         Target                        Result
                     order                         and response ordering proved unbounded, every
                                                   cover reached
 ``make mutants``    every mutant killed,          28 of 30 killed, M22 waived, M19 equivalent from
-                                                  its resolution
-                    equivalent or waived
+                    equivalent or waived          its resolution
 ``make ci``         half an hour                  not met. 537 checks of both blocks passed, none
                                                   failed, in 97 min 52 s with four jobs beside two
                                                   unit layouts, ``make test`` 49 min 43 s of it.
@@ -500,103 +525,121 @@ Make target         Target                        Result
 
 To show that the testbench's own checks can fail, we applied, on commits before the release,
 deliberate test bugs to copies of the testbench, of the C model or of ``tt_class`` and ran each
-affected test with ``+MAX_ERRORS=100000`` on the small build. Each bug was reported by the check it
-targeted: the issued mask against the filtered busy history (filter one cycle too long),
-``GLITCHES[p]`` (glitches counted twice), the minimum-bias slot prediction and ``MB_RAW`` (request
-one crossing early), the record minimum-bias flag, ``STATUS`` bit 10 and the pending bits, ``irq_o``
-against ``IRQ_ENABLE``, an ``IRQ_STATUS`` case, ``ACCEPTED[k]`` against the records, ``STALE`` in
-the ``AGE_LIMIT`` case, ``HOT[1]`` after the ``NOFIRE`` swap, the response bound (``a+3+3k``),
-``blank_rows`` (two RTL bugs, also on the default build), ``xnum_start`` and ``status_edges``
-(``XNUM``, ``XID``, locked, pending and running bits a cycle or a crossing off, in the model or the
-testbench), and ``lumi_wide`` (sums kept to 32 bits in the model, taken a crossing early, and the
-latched high word). The copies are not kept, so these runs cannot be repeated from the repository.
+affected test with ``+MAX_ERRORS=100000`` on the small build. The copies are not kept, so these runs
+cannot be repeated from the repository. Each bug was reported by the check it targeted:
+
+* the issued mask against the filtered busy history (filter one cycle too long)
+* ``GLITCHES[p]`` (glitches counted twice)
+* the minimum-bias slot prediction and ``MB_RAW`` (request one crossing early)
+* the record minimum-bias flag
+* ``STATUS`` bit 10 and the pending bits
+* ``irq_o`` against ``IRQ_ENABLE``
+* an ``IRQ_STATUS`` case
+* ``ACCEPTED[k]`` against the records
+* ``STALE`` in the ``AGE_LIMIT`` case
+* ``HOT[1]`` after the ``NOFIRE`` swap
+* the response bound (``a+3+3k``)
+* ``blank_rows`` (two RTL bugs, also on the default build)
+* ``xnum_start`` and ``status_edges`` (``XNUM``, ``XID``, locked, pending and running bits a cycle
+  or a crossing off, in the model or the testbench)
+* ``lumi_wide`` (sums kept to 32 bits in the model, taken a crossing early, and the latched high
+  word)
 
 Requirements trace
 ------------------
 
 Each requirement is listed with the sections of the interface specification that define it and
-the tests that drive it. Every top-level test compares every slot, record, register read and
-``irq_o`` with the model, so a requirement counts as exercised where a test drives its case. An
-entry marked weak is driven only in part.
+the tests that drive it. Every top-level test compares every slot, record, predicted register read
+and ``irq_o`` with the model, so a requirement counts as exercised where a test drives its case.
+An entry marked weak is driven only in part.
 
 Features:
 
 * one command in every crossing from 16 channels, 64 classes, 4,096 tokens and 32 partitions
-  ("Parameters", "Pipeline and fixed latency"): every test on the default build;
-* lowest class first ("Class evaluation"): ``random``, ``swaps``, ``class_priority``;
+  ("Parameters", "Pipeline and fixed latency"): every test on the default build
+* lowest class first ("Class evaluation"): ``random``, ``swaps``, ``class_priority``
 * prescale factors, 48-bit counters and snapshots ("Prescale", "Snapshots and counters"):
-  ``smoke``, ``corner``, ``random``, ``swaps``, ``class_priority``, ``prescale_limits``, weak;
+  ``smoke``, ``corner``, ``random``, ``swaps``, ``class_priority``, ``prescale_limits``,
+  ``counter_carry``, weak
 * token pool that throttles triggers ("Token pool", "Trigger decision"): ``tokens``, ``meet``,
-  ``limits``, ``deadtime``, ``irq``;
+  ``limits``, ``deadtime``, ``irq``
 * action entries and command encodings ("Command word", "Register map"): every test, ``smoke``,
-  ``nofire_readback``, ``meet``, ``swaps``;
+  ``nofire_readback``, ``meet``, ``swaps``, ``staging_latch``
 * record and response FIFOs ("Trigger-type records", "Responses"): ``history``, ``resp_bound``,
-  ``tokens``;
-* responses in crossings without a trigger ("Responses"): ``corner``, ``deadtime``, ``irq``;
+  ``tokens``, ``wait_worst``
+* responses in crossings without a trigger ("Responses"): ``corner``, ``deadtime``, ``irq``
 * interaction windows and the record queue ("Trigger-type records", "Trigger decision"):
-  ``history``, ``shadow``, ``limits``, ``deadtime``, ``irq``;
+  ``history``, ``shadow``, ``limits``, ``deadtime``, ``irq``, ``interaction_classes``
 * luminosity bins, forwarding, two tables, one swap in 1,024 crossings ("Luminosity"): ``lumi``,
-  ``meet``, ``shadow``, ``lumi_scrub_read``, ``lumi_swap_scrub``, ``lumi_wide``;
+  ``meet``, ``shadow``, ``lumi_scrub_read``, ``lumi_swap_scrub``, ``lumi_wide``,
+  ``staging_latch``, ``wait_worst``
 * link frames, CRC and no-fire word ("Link frames", "Alignment slots"): ``crc``, ``links``,
-  ``irq``, ``rates``, ``veto``, ``realign``;
+  ``irq``, ``rates``, ``veto``, ``realign``, ``rate_windows``
 * alignment on the crossing ID ("Alignment slots"): ``links``, ``corner``, ``shadow``,
-  ``align_window``, ``realign``;
-* rate windows, hot flags and masks ("Bit masks and rate monitors"): ``rates``, ``veto``, weak;
-* busy filter ("Busy filter"): ``busy``, ``busy_reset``, ``irq``;
-* minimum bias ("Minimum bias"): ``minbias``, ``corner``, ``prescale_limits``;
+  ``align_window``, ``realign``, ``rule_edges``
+* rate windows, hot flags and masks ("Bit masks and rate monitors"): ``rates``, ``veto``,
+  ``rate_windows``, weak
+* busy filter ("Busy filter"): ``busy``, ``busy_reset``, ``irq``
+* minimum bias ("Minimum bias"): ``minbias``, ``corner``, ``prescale_limits``
 * return arbiter ("Returns"): ``tokens``, ``token_random``, ``meet``, ``irq``,
-  ``return_arbiter``, weak;
+  ``return_arbiter``, weak
 * age scan and reclaim ("Age scan"): ``tokens``, ``limits``, ``age_wrap``, ``shadow``, ``irq``,
-  unit test ``age_wrap``;
+  ``rule_edges``, ``wait_worst``, unit test ``age_wrap``
 * minimum gap, leaky buckets, run of four ("Trigger decision"): ``deadtime``, ``minbias``,
-  ``limits``, ``irq``, every test;
+  ``limits``, ``irq``, every test
 * input counters ("Class evaluation", "Snapshots and counters"): ``random``, ``swaps``, ``meet``,
-  ``lumi``, ``class_priority``, ``blank_rows``, weak;
-* APB4 port ("Register map"): ``smoke``, ``nofire_readback``, ``swaps``, ``meet``, ``regmap``;
+  ``lumi``, ``class_priority``, ``blank_rows``, ``staging_latch``, ``counter_carry``, weak
+* APB4 port ("Register map"): ``smoke``, ``nofire_readback``, ``swaps``, ``meet``, ``regmap``,
+  ``staging_latch``, ``rule_edges``
 * no APB access waits longer than 64 crossings ("Access waits"): the testbench's APB driver checks
-  every access of every test against the table of that section;
+  every access of every test against the table of that section, and ``wait_worst`` drives
+  ``LUMI_BIN`` reads through the luminosity scrub and ``RECLAIM`` with the response FIFO nearly full
 * token and luminosity pages refused before crossing 1024 ("Start-up access"):
-  ``startup_access``;
+  ``startup_access``
 * configuration applied at a programmed crossing ("Configuration shadowing and requests"):
   ``shadow``, ``rates``, ``swaps``, ``meet``, ``far_request``, ``status_edges``,
-  ``early_requests``;
+  ``early_requests``, ``rule_edges``, ``rate_windows``
 * crossing ID and event address ("Crossing ID, event address and crossing markers"): ``reset``,
-  ``irq``, ``live_reads``, ``xnum_start``, ``early_requests``, every record;
-* stream ports ("Ports"): every test, ``random``, ``history``, ``resp_bound``;
-* clock and strobe ("Clock, crossings and phases"): every test, ``links``, ``irq``;
+  ``irq``, ``live_reads``, ``xnum_start``, ``early_requests``, ``rule_edges``, ``xnum_wrap``,
+  every record
+* stream ports ("Ports"): every test, ``random``, ``history``, ``resp_bound``
+* clock and strobe ("Clock, crossings and phases"): every test, ``links``, ``irq``
 * reset alone and in mid-traffic ("Reset"): ``reset``, ``realign``, ``xnum_start``,
-  ``blank_rows``;
-* parameter ranges ("Parameters"): the four builds, weak.
+  ``blank_rows``
+* parameter ranges ("Parameters"): the five builds, weak
 
 Targets, invariants and corner cases:
 
-* fixed latency, one command per crossing ("Pipeline and fixed latency"): every slot of every test;
+* fixed latency, one command per crossing ("Pipeline and fixed latency"): every slot of every
+  test, through the wrap of the crossing number in ``xnum_wrap``
 * response bound ("Order of events within a crossing"): every response of every test,
-  ``resp_bound``, ``make formal``;
+  ``resp_bound``, ``make formal``
 * token conservation, every token free or outstanding ("Token pool"): ``long``, ``token_random``,
-  the quiet points of every test, the token properties in every top-level test, ``make formal``;
-* frame errors detected ("Link frames"): ``crc``;
+  the quiet points of every test, the token properties in every top-level test, ``make formal``
+* frame errors detected ("Link frames"): ``crc``
 * Abort and Accept only for an outstanding token ("Responses"): every test, ``token_random``,
-  ``irq``;
-* one record for every Initiate ("Trigger-type records"): every test;
+  ``irq``
+* one record for every Initiate ("Trigger-type records"): every test
 * "Requests that meet": ``meet`` for every row up to the background copy, ``tokens``, ``lumi``,
-  ``swaps``, and ``lumi_swap_scrub`` and ``lumi_scrub_read`` for a swap request during the scrub;
-* slip on one link while another drops frames ("Alignment slots"): ``links``.
+  ``swaps``, and ``lumi_swap_scrub`` and ``lumi_scrub_read`` for a swap request during the scrub
+* slip on one link while another drops frames ("Alignment slots"): ``links``
 
 Error cases ("Errors"):
 
-* bad CRC: ``crc``, ``irq``;
-* slip, missing frame: ``links``, ``irq``, ``rates``, ``align_window``, ``realign``;
-* hot or stuck bit: ``rates``, ``veto``, weak;
-* busy glitch: ``busy``, ``busy_reset``, ``irq``;
-* bad return or response: ``tokens``, ``token_random``, ``irq``, ``return_arbiter``;
-* vetoed Initiate: ``deadtime``, ``limits``, ``irq``;
-* strobe in a wrong phase, late request: ``irq``, ``links``, ``far_request``;
-* refused accesses and action entries: ``smoke``, ``regmap``, ``startup_access``.
+* bad CRC: ``crc``, ``irq``
+* slip, missing frame: ``links``, ``irq``, ``rates``, ``align_window``, ``realign``
+* hot or stuck bit: ``rates``, ``veto``, ``rate_windows``, weak
+* busy glitch: ``busy``, ``busy_reset``, ``irq``
+* bad return or response: ``tokens``, ``token_random``, ``irq``, ``return_arbiter``
+* vetoed Initiate: ``deadtime``, ``limits``, ``irq``
+* strobe in a wrong phase, late request: ``irq``, ``links``, ``far_request``, ``rule_edges``
+* refused accesses and action entries: ``smoke``, ``regmap``, ``startup_access``,
+  ``staging_latch``
 
-The weak entries are those of the next section: counters above 2^32 and the prescale wrap, the
-rate-window cases that never meet a window end, the arbitration order, and ``narrow`` and
-``wide`` running ``smoke`` and ``random`` only.
+The weak entries are those of the next section: the 48-bit counters, which pass 2^32 only where
+``counter_carry`` moves them and never wrap, the prescale wrap, the rate-window cases that never
+meet a window end, the arbitration order, and the tests that some builds leave out (see the table
+in "Running").
 
 Known weaknesses
 ----------------
@@ -605,9 +648,9 @@ Known weaknesses
   rest on an analysis of the RTL, on the assertions ``scrub_within_cycles`` and
   ``read_issued_in_time`` and on ``wait_worst``, not on a proof. ``wait_worst`` drives 4,095 stale
   bins with reads back to back, the most that a swap after the first can freeze, and its scrub
-  ends 466 cycles before ``r+1024``. Its ``RECLAIM`` writes wait at most 206 cycles against the
-  bound of 576, but the response FIFO reached 252 of its 256 entries, so the worst case of the
-  bound is not shown to be reached.
+  must end before ``r+1024``. Its ``RECLAIM`` writes are checked against the bound of 576 cycles,
+  but the test asks only for one write made with at least ``RESP_DEPTH - 8`` (248) of the 256
+  entries of the response FIFO taken, so the worst case of the bound is not shown to be reached.
 
 * The testbench checks the issued mask against the filtered busy lines but does not derive it.
   That the mask equals the entry mask less the busy partitions comes from the model.
@@ -628,22 +671,21 @@ Known weaknesses
   ``IRQ_STATUS`` and random ``IRQ_ENABLE`` values. The other tests read them at points of their own
   sequences.
 * ``NOFIRE`` and ``HOT_THRESHOLD`` only show at a rate window end, so they are taken through a swap
-  in ``rates`` and ``rate_windows`` only, on the default and small builds. Each further case needs
-  another window of 65,536 crossings.
-* The hot and stuck sticky bits are checked at two window ends of one test. Every other fault is
+  in ``rates`` and ``rate_windows`` only. Each further case needs another window of 65,536
+  crossings.
+* The hot and stuck sticky bits are checked at two window ends in ``rates`` and two in
+  ``rate_windows``. Every other fault is
   injected once per build in ``irq``.
 * ``ACCEPTED[k]`` is counted from the records independently, ``RAW[k]`` only from the model (the
   testbench checks ``RAW[k] >= ACCEPTED[k]``).
 * The 48-bit event counters pass 2^32 only in ``counter_carry``, where the testbench moves them
-  there, on the default and small builds. That test covers the carry from bit 31 into bit 32, not
-  the wrap at 2^48, and reaches into the flop array of the prescale counter RAM, so it builds only
-  without ``TT_RAM_MACROS``. The block has no way to preset a counter, and we added no test mode
-  for one.
+  there. That test covers the carry from bit 31 into bit 32, not the wrap at 2^48, and reaches
+  into the flop array of the prescale counter RAM, so it builds only without ``TT_RAM_MACROS``.
+  The block has no way to preset a counter, and we added no test mode for one.
 * The 24-bit prescale counter of a class with factor 0 wraps only after 2^24 wins, at least 17
   times the crossings of ``long``, so the wrap is not simulated.
-* ``narrow`` and ``wide`` leave out ``rates``, ``lumi_wide`` and the tests added with the
-  release (``staging_latch``, ``xnum_wrap``, ``rule_edges``, ``wait_worst``, ``rate_windows``), whose
-  rules do not depend on the build parameters, and ``mid`` runs ``smoke`` and ``random`` only.
+* Not every test runs on every build. The table in "Running" lists the tests of each build, and a
+  test left out of a build is not run at its parameters.
 * The model is told which returns the block accepted and does not predict the arbitration order,
   which the interface specification leaves free within its bound (a requesting source passed by at
   most three acceptances of the others). ``return_arbiter`` checks that bound.
@@ -681,9 +723,9 @@ Known weaknesses
   deliberate test bug on a copy), ``lumi`` on the small build passed on the seed that ``make test``
   gives it.
 * At gate level (``make gate``, "Synthesis and timing", section "Flow") the hot and stuck bits of
-  ``IRQ_STATUS`` are checked only while clear, because only ``rates`` raises them and ``make gate``
-  does not run it. Its Verilator runs use behavioural models of the two flop cells in place of the
-  flow's, which ``gate-cells`` checks against the flow's models in Icarus.
+  ``IRQ_STATUS`` are checked only while clear, because only ``rates`` and ``rate_windows`` raise
+  them and ``make gate`` runs neither. Its Verilator runs use behavioural models of the two flop
+  cells in place of the flow's, which ``gate-cells`` checks against the flow's models in Icarus.
 * The ``deep`` task of ``make formal-faults`` covers one fixed schedule that fills the response
-  FIFO, and it is not run on the unchanged design, where it would take about 50 minutes. The
-  ``prove`` task proves the same properties on every reachable state.
+  FIFO, and it is not run on the unchanged design. The ``prove`` task proves the same properties
+  on every reachable state.
