@@ -2,7 +2,7 @@
 # The pool is reduced through TT_N_TOKENS to 8, 16 or 32 tokens, below the build range of 256
 # to 4096, because the ownership invariant compares every free-list row with every token and
 # its cost grows with the square of the pool. The prove tasks are k-induction (unbounded).
-# prove32 takes about 12 minutes and is run on request only. The cover task must reach every
+# prove32 is run on request only. The cover task must reach every
 # cover within 50 cycles. The bmc task is bounded at 60 cycles and is used for the deliberate
 # test bugs.
 
