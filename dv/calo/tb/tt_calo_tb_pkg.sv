@@ -98,7 +98,11 @@ package tt_calo_tb_pkg;
   // STATUS BITS
   localparam int unsigned ST_LOCKED = 0;
   localparam int unsigned ST_RUNNING = 1;
+  localparam int unsigned ST_SWAP_PENDING = 2;
   localparam int unsigned ST_STARTED = 3;
+  localparam int unsigned ST_SNAP_PENDING = 4;
+  localparam int unsigned ST_PTR_PENDING = 8;
+  localparam int unsigned ST_XID_PENDING = 9;
 
   // ACCESS WAITS, setup cycle to completing cycle
   localparam int unsigned WAIT_REFUSED = 2;

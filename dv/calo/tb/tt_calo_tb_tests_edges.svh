@@ -199,7 +199,8 @@
   localparam int unsigned EARLY_REGS[6] = '{
       REG_SWAP_AT, REG_SNAP_AT, REG_PTR_RESET_AT, REG_XID_LOAD_AT, REG_EVT_RESET_VALUE,
       REG_XID_LOAD_VALUE};
-  localparam int unsigned EARLY_PENDING[4] = '{2, 4, 8, 9};  // STATUS bits of the requests
+  localparam int unsigned EARLY_PENDING[4] = '{ST_SWAP_PENDING, ST_SNAP_PENDING, ST_PTR_PENDING,
+                                               ST_XID_PENDING};
   localparam int unsigned EARLY_VALUE_EVT = 4;
   localparam int unsigned EARLY_VALUE_XID = 5;
 
@@ -207,6 +208,8 @@
   bit          early_written[6];
   bit          early_read_xid[4];  // crossings 0 to 3 with a read of XID
   bit          early_read_status[4];
+  bit          early_read_xnum[4];
+  int          early_read_wait;  // longest page-0 read wait of the round
   longint      early_checks = 0;
 
   function automatic logic [31:0] early_fill(int fill);
@@ -267,6 +270,7 @@
     was_locked = lock_cycle >= 0 && apb_last_cycle > lock_cycle;
     expected = early_expected(addr, c, was_locked);
     early_checks++;
+    if (apb_last_wait > early_read_wait) early_read_wait = apb_last_wait;
     if (apb_last_error || value !== expected) begin
       fail($sformatf("read of %04h completed in crossing %0d phase %0d: the specification gives %08h, seen %08h pslverr %b",
                      addr, c, apb_last_phase, expected, value, apb_last_error));
@@ -274,6 +278,7 @@
     if (c >= 0 && c < 4) begin
       if (addr == REG_XID) early_read_xid[c] = 1'b1;
       if (addr == REG_STATUS) early_read_status[c] = 1'b1;
+      if (addr == REG_XNUM) early_read_xnum[c] = 1'b1;
     end
   endtask
 
@@ -301,7 +306,9 @@
     foreach (early_read_xid[i]) begin
       early_read_xid[i] = 1'b0;
       early_read_status[i] = 1'b0;
+      early_read_xnum[i] = 1'b0;
     end
+    early_read_wait = 0;
     foreach (order[i]) order[i] = i;
     for (int i = 5; i > 0; i--) begin
       int j;
@@ -363,10 +370,14 @@
              fill, late.size(), setup - lock_cycle, apb_last_cycle - lock_cycle);
 
     // crossings 0 to 3
+    // The delay before the reads is cut to the cycles left after three reads of w+1 cycles each,
+    // w being the longest read wait of the round. A longer delay would push XNUM into the next
+    // crossing.
     for (longint c = 0; c < 4; c++) begin
+      int spare;
       wait_crossing(c);
-      if (q != c) continue;
-      if (c >= 2) repeat (rnd(3)) @(negedge clk_i);
+      spare = PHASES - 1 - phase - 3 * (early_read_wait + 1);
+      if (c >= 2 && spare > 0) repeat (rnd((spare < 2) ? spare + 1 : 3)) @(negedge clk_i);
       if (chance(50)) begin
         early_check(REG_XID);
         early_check(REG_STATUS);
@@ -374,11 +385,18 @@
         early_check(REG_STATUS);
         early_check(REG_XID);
       end
-      if (q == c && phase < 5) early_check(REG_XNUM);
+      early_check(REG_XNUM);
     end
-    for (int c = 0; c < 2; c++) begin
-      if (!early_read_xid[c] || !early_read_status[c]) begin
-        fail($sformatf("no read of XID and STATUS completed in crossing %0d", c));
+    for (int c = 0; c < 4; c++) begin
+      string missing;
+      missing = "";
+      if (!early_read_xid[c]) missing = {missing, " XID"};
+      if (!early_read_status[c]) missing = {missing, " STATUS"};
+      // three reads fit in a crossing only while the page-0 read wait is at most two cycles
+      if (!early_read_xnum[c] && 3 * (early_read_wait + 1) <= PHASES) missing = {missing, " XNUM"};
+      if (missing != "") begin
+        fail($sformatf("no read of%s completed in crossing %0d, longest page-0 read wait %0d",
+                       missing, c, early_read_wait));
       end
     end
     foreach (EARLY_REGS[i]) early_check(EARLY_REGS[i]);
@@ -657,6 +675,16 @@
     $display("FIGURE TABLE_DATA setup at phase %0d of crossing %0d: refused in crossing %0d: %0d, taken in crossing %0d: %0d",
              setup_phase, INIT_XINGS - 1, INIT_XINGS, startup_slot_refusals, INIT_XINGS + 1,
              startup_slot_taken);
+
+    // The slot is the ninth cycle of the crossing, so a setup in phase 8 of crossing 255 (seed 2)
+    // has its first slot in crossing 256 and only the taken case is required of it.
+    if (setup_phase < PHASES - 1 && startup_slot_refusals == 0) begin
+      fail($sformatf("no TABLE_DATA access with its slot in crossing %0d was refused",
+                     INIT_XINGS - 1));
+    end
+    if (startup_slot_taken == 0) begin
+      fail($sformatf("no TABLE_DATA access with its slot in crossing %0d was taken", INIT_XINGS));
+    end
   endtask
 
   task automatic test_table_edges();
