@@ -644,6 +644,11 @@ in "Running").
 Known weaknesses
 ----------------
 
+* The acceptance rule of "Responses" (while the response FIFO holds at most 250 entries, a response
+  presented in a running crossing is accepted in that crossing or the next, and a return within
+  three crossings) is checked by no test. The tests check that tready is low before crossing 1024,
+  that no accepted entry is lost and that every response meets its issue bound, so a block that
+  held tready low for longer would pass them.
 * The access-wait bounds of ``RECLAIM`` (room in the response FIFO) and of the luminosity scrub
   rest on an analysis of the RTL, on the assertions ``scrub_within_cycles`` and
   ``read_issued_in_time`` and on ``wait_worst``, not on a proof. ``wait_worst`` drives 4,095 stale

@@ -175,6 +175,9 @@ listed here, with the section that gives the detail.
   hold slack at WC were not recorded, so for these units hold at WC, setup at BC and the hold of
   their outputs under the new budget are closed by no run ("Synthesis and timing", section "Layout
   results").
+- The acceptance rule of the response and return streams (a response accepted in its crossing or
+  the next, a return within three crossings, while the response FIFO holds at most 250 entries) is
+  checked by no test ("Verification", section "Known weaknesses").
 - `make ci` with both blocks takes longer than its 30-minute aim (97 min 52 s with four jobs beside
   two unit layouts).
 - M22 (reverse rotation of the return arbiter) is waived, because the specification leaves the
