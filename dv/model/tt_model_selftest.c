@@ -1302,7 +1302,7 @@ static void early_case(uint32_t value, int after_lock, int64_t raise) {
   }
   CHECK(read_ok(TT_SWAP_AT) == value && read_ok(TT_PTR_RESET_AT) == value, "requests %08x read back", value);
 
-  /* counted in crossing 0, so neither counted nor flagged as late */
+  /* no late request counted or flagged in the start-up interval */
   run_to(1030);
   snapshot_now();
   CHECK(read_ok(TT_LATE_REQUESTS) == 0 && (read_ok(TT_IRQ_STATUS) & TT_IRQ_LATE_REQUEST) == 0,

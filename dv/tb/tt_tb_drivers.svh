@@ -136,25 +136,6 @@
   bit          release_apb = 1'b0;
   bit          release_stream = 1'b0;
 
-  // ACCESS WAITS
-  // Longest wait of each kind of access, in cycles from its setup cycle to its completing cycle,
-  // from the table of section "Access waits" of the interface specification.
-  localparam int unsigned REFUSED_WAIT = 2;  // refused before any unit sees it
-  localparam int unsigned PAGE0_READ_WAIT = 5;
-  localparam int unsigned PAGE0_WRITE_WAIT = 7;
-  localparam int unsigned LINK_WAIT = 10;
-  localparam int unsigned STAGING_WAIT = 17;  // behind a row request
-  localparam int unsigned GLITCHES_WAIT = 19;  // behind a row request, then the counter RAM slot
-  localparam int unsigned ROW_READ_WAIT = 24;  // behind a row request, then a class RAM slot no bank flip takes
-  localparam int unsigned PRESCALE_WAIT = 4;
-  localparam int unsigned TOKEN_WAIT = 7;
-  localparam int unsigned COUNTER_WAIT = 5;  // command counters and RESP_OCCUPANCY
-  localparam int unsigned HISTORY_WAIT = 6;
-  localparam int unsigned LUMI_WAIT = 4;  // INPUT_COUNT and LUMI_BIN high words
-  localparam int unsigned CLASS_INIT_WAIT = 18;  // class page in the start-up interval
-  localparam int unsigned PRESCALE_INIT_WAIT = 66;
-  localparam int unsigned ACTION_INIT_WAIT = 134;
-
   // REGISTER MAP
   localparam int unsigned MAP_UNMAPPED = 0;
   localparam int unsigned MAP_READ_ONLY = 1;
@@ -216,18 +197,35 @@
     endcase
   endfunction
 
-  // An unmapped word of pages 1 to 7 is refused by the unit of its page, within the longest
-  // wait of that page. On pages 2 to 5 this is the swap or snapshot wait, which a write between
-  // the action table and the command counters can take, because it is held like an
-  // action-table write. The bound follows the cycle it is asked for, so a token or luminosity
-  // access that completes from crossing 1024 on gets the bound of a taken access.
+  // ACCESS WAITS
+  // Longest wait of each kind of access, in cycles from its setup cycle to its completing cycle,
+  // from the table of section "Access waits" of the interface specification.
+  localparam int unsigned REFUSED_WAIT = 2;  // refused before any unit sees it
+  localparam int unsigned PAGE0_READ_WAIT = 5;
+  localparam int unsigned PAGE0_WRITE_WAIT = 7;
+  localparam int unsigned LINK_WAIT = 10;
+  localparam int unsigned STAGING_WAIT = 17;  // behind a row request
+  localparam int unsigned GLITCHES_WAIT = 19;  // behind a row request, then the counter RAM slot
+  localparam int unsigned ROW_READ_WAIT = 24;  // behind a row request, then a class RAM slot no bank flip takes
+  localparam int unsigned PRESCALE_WAIT = 4;
+  localparam int unsigned TOKEN_WAIT = 7;
+  localparam int unsigned COUNTER_WAIT = 5;  // command counters and RESP_OCCUPANCY
+  localparam int unsigned HISTORY_WAIT = 6;
+  localparam int unsigned LUMI_WAIT = 4;  // INPUT_COUNT and LUMI_BIN high words
+  localparam int unsigned CLASS_INIT_WAIT = 18;  // class page in the start-up interval
+  localparam int unsigned PRESCALE_INIT_WAIT = 66;
+  localparam int unsigned ACTION_INIT_WAIT = 134;
+
+  // An unmapped word of pages 1 to 7 is refused by its unit within the longest wait of its page.
+  // The bound follows the cycle it is asked for, so a token or luminosity access that completes
+  // from crossing 1024 on gets the bound of a taken access.
   function automatic int access_wait_limit(bit write, logic [15:0] addr, logic [3:0] strb = 4'hF);
     int unsigned word;
     int          limit;
     bit          startup;
     word = 32'(addr);
 
-    // Signed compare, because q is -1 before the lock and INIT_XINGS is unsigned.
+    // Signed compare, because q reads -1 until crossing 0 and INIT_XINGS is unsigned.
     startup = q < longint'(INIT_XINGS);
 
     // refused in the register block
@@ -354,6 +352,7 @@
   endfunction
 
   function automatic void on_reset_release();
+    if (verbose) $display("[%0t] reset released", $time);
     tt_model_init(N_CHANNELS, N_CLASSES, N_TOKENS, ALIGN_DEPTH);
     latency_active = 12'd4;
     latency_shadow = 12'd4;

@@ -306,7 +306,7 @@
       fail($sformatf("slot %0d crossing ID %03h, aligned ID of crossing %0d is %03h (L=%03h)", q,
                      xid_of(word), crossing, aligned_of(crossing), local_of(crossing)));
     end
-    if (crossing < INIT_XINGS && command != CMD_IGNORE) begin
+    if (crossing < longint'(INIT_XINGS) && command != CMD_IGNORE) begin
       fail($sformatf("slot %0d of start-up crossing %0d is not Ignore: %016h", q, crossing, word));
     end
     if (command == CMD_IGNORE && word[59:12] != 0) begin
@@ -403,7 +403,7 @@
     end
 
     // Start-up access: token and luminosity pages refuse everything until crossing 1024.
-    refused = refused_until_running(request.addr) && !(locked && q >= INIT_XINGS);
+    refused = refused_until_running(request.addr) && !(locked && q >= longint'(INIT_XINGS));
     if (refused) startup_refusals++;
     if (request.write) begin
       apb_writes++;
@@ -551,7 +551,7 @@
     if (return_log.size() > 4096) void'(return_log.pop_front());
     returns_this_crossing++;
     if (token < N_TOKENS && token_out[token] && token_returned[token] < 0) token_returned[token] = q;
-    if (locked && q >= 0 && q < INIT_XINGS) begin
+    if (locked && q >= 0 && q < longint'(INIT_XINGS)) begin
       fail($sformatf("return %08h accepted in start-up crossing %0d", data, q));
     end
     if (source != 3) check_single_return();
@@ -634,6 +634,7 @@
     end else begin
       bit running;
       if (!locked && bc_strobe_i) begin
+        if (verbose) $display("[%0t] phase locked", $time);
         locked = 1'b1;
         phase = 0;
         q = -1;
@@ -684,7 +685,7 @@
       end
 
       // stream inputs
-      if (!(running && q >= INIT_XINGS) &&
+      if (!(running && q >= longint'(INIT_XINGS)) &&
           (s_axis_resp_tready_o || ret_tready != 0)) begin
         fail("stream tready high before crossing 1024");
       end

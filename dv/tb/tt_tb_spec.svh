@@ -174,7 +174,7 @@
       spec_hold_next = spec_hold_shadow;
       spec_hold_at = q + 1;
       for (int g = 0; g < SHADOW_GROUPS; g++) begin
-        if (shadow_dirty[g] && q > INIT_XINGS) shadow_swapped[g]++;
+        if (shadow_dirty[g] && q > longint'(INIT_XINGS)) shadow_swapped[g]++;
         shadow_dirty[g] = 1'b0;
       end
     end
@@ -192,7 +192,7 @@
 
     // minimum bias of aligned crossing q
     spec_mb_request[index] = 1'b0;
-    if (q >= INIT_XINGS) begin
+    if (q >= longint'(INIT_XINGS)) begin
       if (spec_mb_factor == 0) begin
         spec_mb_count = 0;
       end else if (spec_mb_count + 1 >= spec_mb_factor) begin
@@ -214,7 +214,7 @@
     if (running && phase == 0 && q == spec_hold_at) spec_hold = spec_hold_next;
     for (int p = 0; p < N_PARTITIONS; p++) begin
       if (busy_i[p]) begin
-        if (spec_low_run[p] > 0 && spec_low_run[p] < spec_hold && running && q >= INIT_XINGS) begin
+        if (spec_low_run[p] > 0 && spec_low_run[p] < spec_hold && running && q >= longint'(INIT_XINGS)) begin
           spec_glitches[p]++;
           busy_glitches_total++;
         end
@@ -266,7 +266,7 @@
     bit     expected;
     bit     run;
     crossing = slot - 4;
-    if (!mb_slot_check || crossing < INIT_XINGS) return;
+    if (!mb_slot_check || crossing < longint'(INIT_XINGS)) return;
     run = previous_cmd[0] == CMD_INITIATE && previous_cmd[1] == CMD_INITIATE &&
           previous_cmd[2] == CMD_INITIATE;
     expected = spec_mb_request[int'(crossing % RING)] && !run &&
@@ -335,8 +335,8 @@
   function automatic void spec_status(logic [31:0] data);
     if (!locked || q < 1) return;
     status_bit(data, ST_LOCKED, 1'b1, "phase locked");
-    if (q + 2 <= INIT_XINGS) status_bit(data, ST_RUNNING, 1'b0, "start-up interval");
-    if (q >= INIT_XINGS + 1) status_bit(data, ST_RUNNING, 1'b1, "running crossing");
+    if (q + 2 <= longint'(INIT_XINGS)) status_bit(data, ST_RUNNING, 1'b0, "start-up interval");
+    if (q >= longint'(INIT_XINGS) + 1) status_bit(data, ST_RUNNING, 1'b1, "running crossing");
     status_request(data, ST_SWAP_PENDING, swap_pending, swap_raise, last_swap_raised, "SWAP_AT");
     status_request(data, ST_SNAP_PENDING, snap_pending, snap_raise, last_snap_raised, "SNAP_AT");
     status_request(data, ST_LUMI_PENDING, lumi_pending, lumi_raise, last_lumi_raised, "LUMI_SWAP_AT");

@@ -135,7 +135,7 @@
       scrub_busy_last = busy_now;
 
       // lumi_i of aligned crossing q-1 with the busy vector of that crossing
-      if (phase == 0 && q >= INIT_XINGS + 1) begin
+      if (phase == 0 && q >= longint'(INIT_XINGS) + 1) begin
         longint     m;
         logic [7:0] group;
         m = q - 1;
@@ -443,7 +443,7 @@
     late_expected = 0;
     foreach (apb_log[i]) begin
       done = apb_log[i];
-      if (done.write && !done.err && request_index(done.addr) >= 0 && done.crossing >= INIT_XINGS &&
+      if (done.write && !done.err && request_index(done.addr) >= 0 && done.crossing >= longint'(INIT_XINGS) &&
           done.crossing < last_snap_raised && request_late(done)) begin
         late_expected++;
       end
@@ -507,6 +507,7 @@
   longint startup_refused_edge[STARTUP_REGS];  // in crossing 1023
   longint startup_taken_edge[STARTUP_REGS];  // in crossing 1024
   longint startup_before_lock = 0;
+  longint startup_after_lock = 0;  // locked, before crossing 0
   longint startup_in_interval = 0;
   longint startup_edge_refused[8];  // 4 cycles before to 3 after phase 0 of crossing 1024
   longint startup_edge_taken[8];
@@ -623,7 +624,7 @@
     wait_until_crossing(INIT_XINGS - 2);
     wait_apb_idle();
     start_phase = 3 + pass % 3;
-    if (q >= INIT_XINGS - 1) fail($sformatf("accesses of the start-up interval ran into crossing %0d", q));
+    if (q >= longint'(INIT_XINGS) - 1) fail($sformatf("accesses of the start-up interval ran into crossing %0d", q));
     wait_crossing_phase(INIT_XINGS - 1, start_phase);
     queue_startup(pass % STARTUP_REGS);
     queue_startup((pass + 3) % STARTUP_REGS);
@@ -639,7 +640,8 @@
       if (!refused_until_running(done.addr)) continue;
       index = startup_index(done.addr);
       if (!done.locked) startup_before_lock++;
-      else if (done.crossing < INIT_XINGS - 1) startup_in_interval++;
+      else if (done.crossing < 0) startup_after_lock++;
+      else if (done.crossing < longint'(INIT_XINGS) - 1) startup_in_interval++;
       if (index >= 0 && done.locked && done.crossing == INIT_XINGS - 1 && done.err) startup_refused_edge[index]++;
       if (index >= 0 && done.locked && done.crossing == INIT_XINGS && !done.err) startup_taken_edge[index]++;
       offset = longint'(PHASES) * (done.crossing - INIT_XINGS) + done.phase;
@@ -659,8 +661,9 @@
     apb_log_on = 1'b1;
     for (int pass = 0; pass < STARTUP_PASSES; pass++) startup_pass(pass);
 
-    $display("FIGURE startup_access: %0d resets with an access in the first cycle after them, token and luminosity accesses before the lock %0d, in crossings 0 to %0d %0d",
-             startup_releases, startup_before_lock, INIT_XINGS - 2, startup_in_interval);
+    $display("FIGURE startup_access: %0d resets with an access in the first cycle after them, token and luminosity accesses before the lock %0d, from the lock to crossing 0 %0d, in crossings 0 to %0d %0d",
+             startup_releases, startup_before_lock, startup_after_lock, INIT_XINGS - 2,
+             startup_in_interval);
     line = "";
     for (int i = 0; i < STARTUP_REGS; i++) begin
       line = {line, $sformatf(" 0x%04h %0d/%0d", startup_addr(i), startup_refused_edge[i], startup_taken_edge[i])};

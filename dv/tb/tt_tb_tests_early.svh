@@ -1,7 +1,7 @@
   // REQUESTS WRITTEN BEFORE CROSSING 0
   localparam logic [15:0] EARLY_EVENT_VALUE = 16'h1234;
   localparam logic [11:0] EARLY_LOCAL_VALUE = 12'h777;
-  localparam int          EARLY_HOLD_CYCLES = 60;  // strobe low after the reset release
+  localparam int          EARLY_HOLD_CYCLES = 60;  // strobe low from the reset release
   localparam longint      EARLY_LAST_CROSSING = 3;
 
   longint early_checks = 0;
@@ -80,6 +80,8 @@
     bit          after_lock;
     longint      raise;
     longint      snapshot_at;
+    longint      release_at;
+    longint      strobe_at;
     apb_done_t   done;
     int unsigned readback[$];
     string       what;
@@ -100,22 +102,38 @@
     what = $sformatf("requests = %08h", value);
     if (after_lock) what = {what, ", PTR_RESET_AT after the locking strobe"};
 
-    // writes before the lock
+    // The power-up reset is asserted at 1 ps, when this test starts, so the test must see it
+    // asserted before it waits for the release.
     strobe_hold = 1'b1;
+    wait (!rst_ni);
+    wait (rst_ni);
+    release_at = cycle_count;
+
+    // writes inside the hold
     apb_write(REG_EVT_RESET_VALUE, 32'(EARLY_EVENT_VALUE));
     apb_write(REG_XID_LOAD_VALUE, 32'(EARLY_LOCAL_VALUE));
     if (!after_lock) apb_write(REG_PTR_RESET_AT, value);
     apb_write(REG_XID_LOAD_AT, value);
     apb_write(REG_LUMI_SWAP_AT, value);
     apb_write(REG_SWAP_AT, value);
-    while (!rst_ni) @(negedge clk_i);
-    repeat (EARLY_HOLD_CYCLES) @(negedge clk_i);
+    if (cycle_count >= release_at + EARLY_HOLD_CYCLES) begin
+      fail($sformatf("%s: writes before the lock completed %0d cycles after the reset release, the strobe is held for %0d",
+                     what, cycle_count - release_at, EARLY_HOLD_CYCLES));
+    end
     foreach (apb_log[i]) begin
       if (apb_log[i].locked || apb_log[i].err) begin
         fail($sformatf("%s: write of 0x%04h completed after the lock or refused (pslverr %0d)",
                        what, apb_log[i].addr, apb_log[i].err));
       end
     end
+
+    // The hold is cleared just after a rising edge, away from the falling edge at which the
+    // strobe driver reads it, so the first strobe can come at the 60th falling edge after the
+    // release.
+    do begin
+      @(posedge clk_i);
+      #1;
+    end while (cycle_count < release_at + EARLY_HOLD_CYCLES);
     if (locked) fail($sformatf("%s: phase locked while the strobe was held low", what));
     strobe_hold = 1'b0;
 
@@ -124,6 +142,11 @@
     while (!locked) begin
       @(posedge clk_i);
       #1;
+    end
+    strobe_at = cycle_count - release_at - 1;
+    if (strobe_at < EARLY_HOLD_CYCLES || strobe_at >= EARLY_HOLD_CYCLES + int'(PHASES)) begin
+      fail($sformatf("%s: locking strobe %0d cycles after the reset release, not in the strobe period after the hold of %0d cycles",
+                     what, strobe_at, EARLY_HOLD_CYCLES));
     end
     links_quiet();
     if (after_lock) begin
@@ -160,8 +183,8 @@
     wait_status_clear(32'h1 << ST_SNAP_PENDING | 32'h1 << ST_SNAP_BUSY);
     apb_read(REG_LATE_REQUESTS, data);
     if (data != 0) fail($sformatf("%s: LATE_REQUESTS reads %0d after the start-up interval", what, data));
-    $display("FIGURE early_requests: %s, raised at crossing %0d, %0d XID and STATUS reads of crossings 0 to %0d checked against the specification",
-             what, raise, early_checks, EARLY_LAST_CROSSING);
+    $display("FIGURE early_requests: %s, locking strobe %0d cycles after the reset release, raised at crossing %0d, %0d XID and STATUS reads of crossings 0 to %0d checked against the specification",
+             what, strobe_at, raise, early_checks, EARLY_LAST_CROSSING);
     if (early_checks != 2 * (EARLY_LAST_CROSSING + 1)) fail($sformatf("%s: %0d reads checked", what, early_checks));
     apb_log_on = 1'b0;
     drain_and_finish(0);

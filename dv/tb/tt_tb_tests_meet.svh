@@ -760,7 +760,7 @@
   initial begin
     forever begin
       @(negedge clk_i);
-      if (age_watch && locked && phase == 1 && q >= INIT_XINGS) begin
+      if (age_watch && locked && phase == 1 && q >= longint'(INIT_XINGS)) begin
         int unsigned token;
         longint      now;
         if (age_limit_from >= 0 && q >= age_limit_from) begin

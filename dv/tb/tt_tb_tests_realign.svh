@@ -131,7 +131,7 @@
     realign_configure();
 
     // misaligned: every frame a slip, every slot a placeholder, nothing fires
-    first = q + 4 > INIT_XINGS + 10 ? q + 4 : INIT_XINGS + 10;
+    first = q + 4 > longint'(INIT_XINGS) + 10 ? q + 4 : INIT_XINGS + 10;
     for (int c = 0; c < N_CHANNELS; c++) begin
       realign_slips[c] = 0;
       realign_missing[c] = 0;

@@ -486,7 +486,7 @@
   longint arbiter_contended = 0;
 
   always @(posedge clk_i) begin
-    if (arbiter_watch && rst_ni && locked && q >= INIT_XINGS) begin
+    if (arbiter_watch && rst_ni && locked && q >= longint'(INIT_XINGS)) begin
       logic [N_RETURN_PORTS-1:0] request;
       logic [N_RETURN_PORTS-1:0] grant;
       int                        grants;

@@ -28,7 +28,7 @@
   // LUMINOSITY INPUTS FROM THE PORTS
   // GROUP_MASK keeps its reset value 0, so the bin is the polarization.
   always @(posedge clk_i) begin
-    if (worst_watch && rst_ni && locked && phase == 0 && q >= INIT_XINGS + 1) begin
+    if (worst_watch && rst_ni && locked && phase == 0 && q >= longint'(INIT_XINGS) + 1) begin
       worst_pol_log[q-1] = polarization_i;
       worst_lumi_log[q-1] = lumi_i;
     end
@@ -415,7 +415,7 @@
     foreach (apb_log[i]) begin
       int kind;
       kind = -1;
-      if (apb_log[i].err || !apb_log[i].locked || apb_log[i].crossing < INIT_XINGS) continue;
+      if (apb_log[i].err || !apb_log[i].locked || apb_log[i].crossing < longint'(INIT_XINGS)) continue;
       if (worst_bin_low(apb_log[i])) kind = 0;
       else if (!apb_log[i].write && 32'(apb_log[i].addr) == REG_STATUS) kind = 1;
       else if (apb_log[i].write && 32'(apb_log[i].addr) == REG_RECLAIM) kind = 2;
