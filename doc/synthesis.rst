@@ -131,7 +131,8 @@ Setting (``syn/config.mk``)     Value                   Reason
 ``SYNTH_HDL_FRONTEND``          ``slang``               the RTL is SystemVerilog
 ``SYNTH_HIERARCHICAL``          1                       cells and timing per unit
 ``SYNTH_KEEP_MODULES``          the eight units         keeps the unit boundaries (block top only)
-``SYNTH_ARGS``                  ``-noabc``              the flow's ABC pass alone maps to cells, for the clock period
+``SYNTH_ARGS``                  ``-noabc``              Yosys skips its own ABC run, so the flow's ABC pass, which is
+                                                        given the clock period, maps the logic
 ``ADDER_MAP_FILE``              empty                   adders go through ABC with the other logic. No comparison with
                                                         the platform's adder map is recorded
 ``VERILOG_DEFINES``             ``TT_RAM_MACROS``       large arrays become fakeram macros
@@ -146,9 +147,9 @@ Setting (``syn/config.mk``)     Value                   Reason
 ``TNS_END_PERCENT``             100                     every violating endpoint is repaired
 ``SKIP_CTS_REPAIR_TIMING``      1                       the repair runs in ``syn/cts_repair.tcl`` (``POST_CTS_TCL``)
                                                         once the port reference is set
-``TT_MAX_BUFFER_PERCENT``       100                     ``tt_prescale`` takes 5,627 hold buffers after clock-tree
-                                                        synthesis, 22 % of its instances, past the flow's limit of
-                                                        20 % (``RSZ-0060``)
+``TT_MAX_BUFFER_PERCENT``       100                     ``tt_prescale`` took 5,627 hold buffers after clock-tree
+                                                        synthesis in ``make pnr`` on commit 817039b, 22 % of its
+                                                        instances, past the flow's limit of 20 % (``RSZ-0060``)
 ``HOLD_SLACK_MARGIN``           40 ps                   detailed route takes up to 24.8 ps of the hold slack left
                                                         after global route (``tt_token``, section "Layout results")
 ==============================  ======================  ==============================================================
@@ -185,8 +186,8 @@ macros and the unrouted nets.
 Cells and timing at the default size
 ------------------------------------
 
-Cells and worst slacks of each unit in the block at the default size, from ``make synth`` on
-commit 2fa5e24, before placement and with an ideal clock. Setup is the worst path into the unit at
+The table gives the cells and worst slacks of each unit in the block at the default size, from
+``make synth`` on commit 2fa5e24, before placement and with an ideal clock. Setup is the worst path into the unit at
 WC, ports included, register to register the worst path between registers and macros, and hold at
 BC.
 
@@ -214,7 +215,8 @@ endpoints (worst -21.0 ps, total -4,763.5 ps), the block outputs under the minim
 Cells and timing at the reduced size
 ------------------------------------
 
-The same figures at the reduced size, from ``make synth TT_SIZE=reduced`` on commit 2fa5e24.
+The table gives the same figures at the reduced size, from ``make synth TT_SIZE=reduced`` on
+commit 2fa5e24.
 
 ===============  ==============  ==========  =============  ====================  ============
 Unit             Standard cells  RAM macros  Setup WC (ps)  Register to register  Hold BC (ps)
@@ -234,8 +236,8 @@ total            129,979         15
 
 The 15 macros are 8 ``fakeram7_2048x39``, 4 ``fakeram7_64x256`` and 3 ``fakeram_256x64``. The
 worst setup slack of the design is 1,059.5 ps at WC, and hold fails at 379 endpoints (worst
--21.0 ps, total -3,507.1 ps) before any hold repair. The endpoints include the outputs, whose hold
-check now asks for the minimum output delay of -50 ps.
+-21.0 ps, total -3,507.1 ps) before any hold repair. The endpoints include the block outputs, which
+must hold for 50 ps plus the hold uncertainty.
 
 A unit synthesized as its own top (``make synth SYNTH_TOP=<unit> TT_SIZE=reduced``), as in its
 layout, gives its ports the block's port budgets. This is a convention for the layout and not a
@@ -452,8 +454,8 @@ gives for ``tt_calo_lut``.
 Results at the reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Cells and worst slacks of each unit from ``make synth SYNTH_TOP=tattler_calo TT_SIZE=reduced`` on
-the RTL of commit ae05e96, before placement and with an ideal clock. The columns are those of the
+The table gives the cells and worst slacks of each unit from ``make synth SYNTH_TOP=tattler_calo
+TT_SIZE=reduced`` on the RTL of commit ae05e96, before placement and with an ideal clock. The columns are those of the
 Tattler-TCU tables. Setup is the worst path into the unit at WC, ports included, register to
 register the worst path between registers and macros, and hold the worst path into the unit at BC.
 
@@ -481,8 +483,8 @@ because synthesis does not buffer the large fanouts.
 Results at the default size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The same figures from ``make synth SYNTH_TOP=tattler_calo`` (``TT_SIZE=default``) on the RTL of
-commit ae05e96.
+The table gives the same figures from ``make synth SYNTH_TOP=tattler_calo`` (``TT_SIZE=default``)
+on the RTL of commit ae05e96.
 
 ===================  ==============  ==========  =============  ====================  ============
 Unit                 Standard cells  RAM macros  Setup WC (ps)  Register to register  Hold BC (ps)
@@ -508,8 +510,8 @@ layout limit, which is judged at the reduced size.
 Worst paths
 ~~~~~~~~~~~
 
-Worst setup path into each unit at WC at the reduced size, from ``synth_sta_units.txt`` of the
-same run. The paths of ``tt_calo_cluster`` and ``tt_calo_jet`` start at a lane table of
+The table gives the worst setup path into each unit at WC at the reduced size, from
+``synth_sta_units.txt`` of the same run. The paths of ``tt_calo_cluster`` and ``tt_calo_jet`` start at a lane table of
 ``tt_calo_lut``, whose read data reaches them through the tower mask without a register, and the
 path of ``tt_calo_out`` starts at the marker register of ``tt_calo_regs``.
 
