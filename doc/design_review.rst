@@ -194,8 +194,8 @@ Faults and fixes
      - The minimum output delay is -50 ps, so every output holds its old value for 50 ps plus the
        hold uncertainty, which covers the 50 ps that every input assumes. Both interface
        specifications state the port budgets in section "Ports".
-     - ``make pnr`` of the units laid out with these constraints ("Synthesis and timing", section
-       "Layout results", which names the units not yet laid out again)
+     - ``make pnr`` of the eight units with these constraints ("Synthesis and timing", section
+       "Layout results")
    * - S10
      - A unit with hold slack -3 ps at WC and +15 ps at BC would have passed. The layout check
        failed only on setup at WC and hold at BC, and its cross-check with the flow took the worst
@@ -203,8 +203,8 @@ Faults and fixes
      - medium
      - ``syn/report_pnr.py`` fails on a negative setup or hold slack at either corner and prints
        all four.
-     - ``make pnr`` of the units laid out again, whose four slacks are in "Synthesis and timing",
-       section "Layout results"
+     - ``make pnr`` of the eight units, whose four slacks are in "Synthesis and timing", section
+       "Layout results"
 
 
 Runs

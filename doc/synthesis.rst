@@ -150,8 +150,8 @@ Setting (``syn/config.mk``)     Value                   Reason
 ``TT_MAX_BUFFER_PERCENT``       100                     ``tt_prescale`` took 5,627 hold buffers after clock-tree
                                                         synthesis in ``make pnr`` on commit 817039b, 22 % of its
                                                         instances, past the flow's limit of 20 % (``RSZ-0060``)
-``HOLD_SLACK_MARGIN``           40 ps                   detailed route takes up to 24.8 ps of the hold slack left
-                                                        after global route (``tt_token``, section "Layout results")
+``HOLD_SLACK_MARGIN``           40 ps                   detailed route takes up to 26.1 ps of the hold slack left
+                                                        after global route (``tt_class``, section "Layout results")
 ==============================  ======================  ==============================================================
 
 ``CORE_UTILIZATION`` and ``PLACE_DENSITY`` have had these values since the first unit layouts.
@@ -254,8 +254,8 @@ clock tree) and leave out tap, filler and decap cells. The run time is the sum o
 in the stage logs.
 
 The rows below come from ``make pnr`` with the present constraints and settings, the minimum output
-delay of -50 ps included. Every unit in it passes: all nets routed, no router DRC violation, no
-negative setup or hold slack at either corner, and at most 40,000 standard cells. Slacks, TNS (the
+delay of -50 ps included. Every unit in the table passes: all nets routed, no router DRC violation,
+no negative setup or hold slack at either corner, and at most 40,000 standard cells. Slacks, TNS (the
 sum over the four checks) and the hold drop are in ps.
 
 .. list-table::
@@ -310,6 +310,30 @@ sum over the four checks) and the hold drop are in ps.
      - 0
      - 0
      - 65.9
+   * - ``tt_link_rx``
+     - 1753087
+     - 33,349
+     - 0
+     - 9,043 / 9,450
+     - 698.0, 1,378.5
+     - 54.4, 31.5
+     - 0
+     - 8.6
+     - 0
+     - 0
+     - 72.6
+   * - ``tt_lumi``
+     - 1753087
+     - 21,846
+     - 8
+     - 72,652 / 73,806
+     - 964.7, 1,431.8
+     - 83.0, 30.5
+     - 0
+     - 8.8
+     - 0
+     - 0
+     - 89.3
    * - ``tt_prescale``
      - 192333d
      - 31,847
@@ -348,28 +372,17 @@ sum over the four checks) and the hold drop are in ps.
      - 114.7
 
 Each run took its RTL from a fresh clone of the commit in the table, and the RTL of each unit is
-the same at the release. The hold repair pads the outputs that the negative minimum output delay
-asks to hold longer, so every unit has more cells than with the earlier budget of +50 ps
-(``tt_regs``, whose outputs fan out to every unit, 16,126 against 13,946). The worst hold slack at
-WC is above that at BC in every unit, as the faster cells make hold harder at BC. The run times
-come from sharing the machine with a second layout and with simulations.
+the same at the release. The hold repair pads every output so that it holds for the 50 ps that the
+inputs beyond it assume. The worst hold slack at WC is above that at BC in every unit. The run
+times were measured on a machine shared with a second layout and with simulations.
 
-``tt_link_rx`` and ``tt_lumi`` have not been laid out with the present constraints, because their
-runs did not fit in the time beside the others. Their last layouts, with the earlier minimum output
-delay of +50 ps and the earlier check of setup at WC and hold at BC alone, passed with these
-figures. Their setup slack at BC and hold slack at WC were not recorded. The RTL of these units at
-the release differs from that of these commits at most in the phase copy, which now takes its sizes
-as parameters with the same values.
-
-===============  =======  ======  =============  ============
-Unit             Commit   Cells   Setup WC (ps)  Hold BC (ps)
-===============  =======  ======  =============  ============
-``tt_link_rx``   efa7ab7  32,695  704.4          31.1
-``tt_lumi``      817039b  21,843  964.4          32.2
-===============  =======  ======  =============  ============
+The six runs on commits 192333d and 2fa5e24 were judged by ``syn/report_pnr.py`` before it also
+failed on a negative worst slack in the flow's unrounded metrics. Their slacks are all 14 ps or
+more above zero, so that test cannot change their verdict. The runs of ``tt_link_rx`` and
+``tt_lumi`` were judged by the present script.
 
 The hold drop is the worst hold slack after the repair of global route less the final hold slack at
-BC. It stays below ``HOLD_SLACK_MARGIN`` in every unit, so the margin covers it.
+BC. The largest, 26.1 ps in ``tt_class``, is below ``HOLD_SLACK_MARGIN`` (40 ps).
 
 Gate-level checks
 -----------------
@@ -387,9 +400,9 @@ Known limits
   fixes", fault R9, estimated 60,000 to 70,000 cells at the reduced size, and ``make synth
   TT_SIZE=reduced`` gives 129,979 standard cells. At the default size ``tt_link_rx`` alone has
   138,021 of the 266,789 standard cells (``make synth``).
-* No layout of the whole block exists at either size. The unit layouts give every unit port the
-  block's port budgets, which compose for hold because every output holds its old value for as
-  long as every input assumes. A path between two units is therefore covered by the two layouts
+* No layout of the whole block exists at either size. The unit layouts give the ports of each unit
+  the block's port budgets. These compose for hold, because an output holds its old value as long
+  as an input assumes. A path between two units is therefore covered by the two layouts
   only as far as both units see the clock at the latency of their own port reference, and the
   skew between the clock trees of two units is timed by no run.
 * The timing of ``make synth`` has no wire parasitics and an ideal clock. Its slacks shrink after

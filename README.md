@@ -146,7 +146,7 @@ given in the table above.
 | Mutants | 30 in the table. 28 killed and 1 waived (M22). M19 is counted as equivalent from its resolution, proved with eqy by `scripts/mutants.py prove M19` on the RTL of db1cac1, which `make mutants` does not rerun | `make mutants` |
 | Protocol model | no error in 24,328 and 58,244 states, and all three weakened copies fail | `make model`, `make model-faults` |
 | Synthesis at 360 MHz, slow corner, before placement | 266,789 cells, 42 RAM macros, worst setup slack +1,024.6 ps at the default size (commit 2fa5e24); 129,979 cells, 15 macros, +1,059.5 ps at the reduced size (commit 2fa5e24) | `make synth` |
-| Layout of each unit at the reduced size: every net routed, no router DRC violation, no negative setup or hold slack at WC or at BC, each unit at most 40,000 cells (the size of one layout run) | Six units laid out with the present constraints (minimum output delay -50 ps) pass: 16,988 (`tt_class`), 15,352 (`tt_cmd`), 16,082 (`tt_history`), 31,847 (`tt_prescale`), 16,126 (`tt_regs`) and 30,459 (`tt_token`) standard cells, worst setup slack +419.1 ps at WC and +808.4 ps at BC, worst hold slack +42.5 ps at WC and +14.4 ps at BC, 0 DRC violations, every net routed. `tt_link_rx` and `tt_lumi` were not laid out again (see the known issues). The commit of each run is in "Synthesis and timing", section "Layout results" | `make pnr` |
+| Layout of each unit at the reduced size: every net routed, no router DRC violation, no negative setup or hold slack at WC or at BC, each unit at most 40,000 cells (the size of one layout run) | All eight units pass with the present constraints (minimum output delay -50 ps): 16,988 (`tt_class`), 15,352 (`tt_cmd`), 16,082 (`tt_history`), 33,349 (`tt_link_rx`), 21,846 (`tt_lumi`), 31,847 (`tt_prescale`), 16,126 (`tt_regs`) and 30,459 (`tt_token`) standard cells, worst setup slack +419.1 ps at WC and +808.4 ps at BC, worst hold slack +42.5 ps at WC and +14.4 ps at BC, 0 DRC violations, every net routed. The commit and the four slacks of each run are in "Synthesis and timing", section "Layout results" | `make pnr` |
 | Netlist of the reduced block | `smoke`, `irq` (seed 1) and `live_reads` (seed 127) pass against the model (smoke: 2,694 slots, 323 records, 352 of 354 reads predicted), every control output is known in the 600 cycles after reset from X, and the flop models used in Verilator match the flow's in 100,000 random cycles (netlist of commit 2fa5e24) | `make gate` |
 
 The parameter ranges (4 to 16 channels, 16 to 64 classes, 256 to 4,096 tokens, depth 4 to 32) are
@@ -168,13 +168,6 @@ listed here, with the section that gives the detail.
   unit layouts compose for hold (every output holds its old value for 50 ps plus the hold
   uncertainty, as every input assumes), but the skew between the clock trees of two units is
   timed by no run ("Synthesis and timing", section "Known limits").
-- `tt_link_rx` and `tt_lumi` have not been laid out with the present constraints, because the runs
-  did not fit in the time beside the others. Their last layouts, with the earlier minimum output
-  delay of +50 ps, passed setup at WC and hold at BC, on RTL that differs from the release at most
-  in the phase copy taking its sizes as parameters with the same values. Their setup slack at BC and
-  hold slack at WC were not recorded, so for these units hold at WC, setup at BC and the hold of
-  their outputs under the new budget are closed by no run ("Synthesis and timing", section "Layout
-  results").
 - The acceptance rule of the response and return streams (a response accepted in its crossing or
   the next, a return within three crossings, while the response FIFO holds at most 250 entries) is
   checked by no test ("Verification", section "Known weaknesses").
