@@ -5,8 +5,8 @@ We worked concrete cases through the planned design against the requirements and
 fault that a case could show. R1 to R11 and S1 to S3 are faults of the plan. S4 to S7 were found
 in the RTL, S4 and S5 by an analysis of the longest APB waits, S6 by a reading of the command slot
 and S7 by a test of the rate window ends, and the fixes of S4 and S5 changed the specification.
-S8 was found in the RTL, and S9 and S10 in the layout constraints and the layout check. The table gives each fault, its fix and the test or
-run that covers it.
+S8 was found in the RTL, and S9 and S10 in the layout constraints and the layout check. The table
+gives each fault, its fix and the test or run that covers it.
 
 Faults and fixes
 ----------------

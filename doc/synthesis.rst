@@ -187,9 +187,9 @@ Cells and timing at the default size
 ------------------------------------
 
 The table gives the cells and worst slacks of each unit in the block at the default size, from
-``make synth`` on commit 2fa5e24, before placement and with an ideal clock. Setup is the worst path into the unit at
-WC, ports included, register to register the worst path between registers and macros, and hold at
-BC.
+``make synth`` on commit 2fa5e24, before placement and with an ideal clock. Setup is the worst path
+into the unit at WC, ports included, register to register the worst path between registers and
+macros, and hold at BC.
 
 ===============  ==============  ==========  =============  ====================  ============
 Unit             Standard cells  RAM macros  Setup WC (ps)  Register to register  Hold BC (ps)
