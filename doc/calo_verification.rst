@@ -115,26 +115,28 @@ as equivalent in ``dv/mutants/resolutions.tsv``, proved with eqy by ``scripts/mu
 Results
 -------
 
-``.ci/run`` on commit 2fa5e24 passed for both blocks. For Tattler-CALO it ran 87 top-level tests
-and 70 unit tests, all passing, with these figures summed over the top-level tests:
+``.ci/run`` on commit 3cc039a passed for both blocks. For Tattler-CALO its ``make test`` ran 87
+top-level tests and 70 unit tests, all passing, with these figures summed over the top-level tests:
 
 ==============================================  ===================================================
 Check                                           Figure
 ==============================================  ===================================================
-fixed latency                                   32,226 sent crossings, every frame with the aligned
+fixed latency                                   32,227 sent crossings, every frame with the aligned
                                                 ID of crossing ``q-5-D``
-outputs against the model                       76,691 phase-0 cycles, 660,704 quiet cycles
-APB reads against the model                     10,492 (22 with two allowed values), 388 refused
-access waits                                    19,152 checked, the longest 11 of 14 cycles
+outputs against the model                       76,692 phase-0 cycles, 660,762 quiet cycles
+APB reads against the model                     10,520 (22 with two allowed values), 388 refused
+access waits                                    19,186 checked, the longest 11 of 14 cycles
 frames with 1- to 3-bit errors                  2,413, none adding energy
 records                                         4,567 requests, 2,976 OK and 1,259 NOT_HELD,
                                                 27,677 beats compared
-``irq_o`` and ``s_axis_req_tready_o``           692,930 cycles
+``irq_o`` and ``s_axis_req_tready_o``           692,989 cycles
 ==============================================  ===================================================
 
 ``make coverage`` gave 100.0 % of lines (1,241, 4 excluded), 99.8 % of branches (536 of 537, 3
-excluded) and 23 of 23 cover points, and ``make mutants`` killed 29 of the 30 rows, with M57
-equivalent.
+excluded) and 21 of 21 cover points, and ``make mutants`` killed 29 of the 30 rows, with M57
+equivalent. The branch arm that no test reached is the saturation of the wait counter of
+``tt_calo_lut`` (line 445), a simulation-only counter behind the assertion
+``answer_in_bounded_time``, which fails before the counter can saturate. It is not excluded.
 
 Known weaknesses
 ----------------

@@ -55,13 +55,13 @@ Results
 -------
 
 Measured by ``make coverage`` on the data of ``make test`` from ``.ci/run`` in a fresh clone of
-commit db1cac1, on 243 tests (185 top-level, 58 unit), all of which passed and were counted.
+commit 3cc039a, on 253 tests (195 top-level, 58 unit), all of which passed and were counted.
 
 =============  =======================================  =======
 Check          Result                                   Verdict
 =============  =======================================  =======
-line           100.0% (2,217 of 2,217 lines)            pass
-branch         99.9% (966 of 967 branches)              pass
+line           100.0% (2,222 of 2,222 lines)            pass
+branch         99.9% (969 of 970 branches)              pass
 cover points   33 of 33 hit                             pass
 =============  =======================================  =======
 

@@ -211,7 +211,7 @@ Runs
 ----
 
 Every test named in the table is part of ``make test``, the ``tt_link_rx`` unit test ``flush``
-included, and all of them passed in ``.ci/run`` on commit 2fa5e24 ("Verification", section
+included, and all of them passed in ``.ci/run`` on commit 3cc039a ("Verification", section
 "Results"). The SVA properties named in the table are written in the RTL, or bound in for those
 of R1, which also run in every ``tt_token`` unit test. They are active in every top-level test
 except for a few crossings in which ``xnum_wrap`` and ``counter_carry`` turn them off to move a
@@ -230,7 +230,7 @@ Tattler-CALO
 The plan of Tattler-CALO had the same treatment before its RTL was written. C1 to C5 are faults
 of that plan. Each fix is part of "Tattler-CALO interface specification", or of "Tattler-CALO unit
 boundaries" where it is internal to the units (the write phases of C1 and the write watch of C2).
-Every test named in these rows passed in ``.ci/run`` on commit 2fa5e24 ("Tattler-CALO
+Every test named in these rows passed in ``.ci/run`` on commit 3cc039a ("Tattler-CALO
 verification", section "Results").
 
 .. list-table::

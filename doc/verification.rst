@@ -463,15 +463,14 @@ Results
 
 The targets are the figures of the block's requirements. ``make test``, ``make coverage``,
 ``make formal``, ``make mutants`` and ``make ci`` are from ``.ci/run`` in a fresh clone of commit
-2fa5e24 with an empty HOME and four jobs, beside two unit layouts, and ``make test-long`` on the
-same commit.
+3cc039a with an empty HOME and four jobs, and ``make test-long`` on the same commit.
 
 ==================  ============================  ==================================================
 Make target         Target                        Result
 ==================  ============================  ==================================================
-``make test``       command word exactly 3        2,230,287 of 2,230,287 slots carry the aligned ID
+``make test``       command word exactly 3        2,230,297 of 2,230,297 slots carry the aligned ID
                     crossings (27 cycles) after   of crossing ``n-4`` and match the model,
-                    its aligned input             ``cmd_valid_o`` low in the 17,858,711 other
+                    its aligned input             ``cmd_valid_o`` low in the 17,858,779 other
                                                   cycles, and high through the wrap of the
                                                   crossing number in ``xnum_wrap``
 ``make test-long``  the same                      1,002,378 of 1,002,378 slots, 8,019,060 other
@@ -492,7 +491,7 @@ Make target         Target                        Result
 ``make test``       sticky bits and ``irq_o``     18 cases per build for the 13 fault bits other
                                                   than hot and stuck, which ``rates`` and
                                                   ``rate_windows`` check at two window ends each.
-                                                  ``irq_o`` compared in 20,096,294 cycles, 394,117
+                                                  ``irq_o`` compared in 20,096,372 cycles, 394,117
                                                   of them high
 ``make test``       every register read           353,486 of 385,020 reads compared with the model,
                     predicted                     198,448 of them live. The others are error and
@@ -502,7 +501,7 @@ Make target         Target                        Result
                                                   compared
 ``make test``       no access waits past its      490,448 accesses checked against the bound of
                     bound (at most 64 crossings)  their kind, the longest 226 cycles (``ROW_WRITE``
-                                                  during a swap). 1,439 token and luminosity
+                                                  during a swap). 1,516 token and luminosity
                                                   accesses refused before crossing 1024
 ``make test``       shadow registers and swaps    17 of 20 register groups in ``shadow`` and 3 in
                     effective at their crossing   ``rates``. 5 swap pairs per build, the closest 25
@@ -517,10 +516,10 @@ Make target         Target                        Result
 ``make mutants``    every mutant killed,          28 of 30 killed, M22 waived, M19 equivalent from
                     equivalent or waived          its resolution
 ``make ci``         half an hour                  not met. 537 checks of both blocks passed, none
-                                                  failed, in 97 min 52 s with four jobs beside two
-                                                  unit layouts, ``make test`` 49 min 43 s of it.
-                                                  Tattler-TCU alone took 24 min 6 s on the quiet
-                                                  8-core machine on commit db1cac1
+                                                  failed, in 58 min 1 s with four jobs, ``make
+                                                  test`` 28 min 36 s of it. Tattler-TCU alone took
+                                                  24 min 6 s on the quiet 8-core machine on commit
+                                                  db1cac1
 ==================  ============================  ==================================================
 
 To show that the testbench's own checks can fail, we applied, on commits before the release,

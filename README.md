@@ -113,7 +113,7 @@ These targets run outside CI:
 
 | Target | What it does | Last run |
 | --- | --- | --- |
-| `make test-long` | the 10^6-crossing token test | commit 2fa5e24 (9 min 25 s) |
+| `make test-long` | the 10^6-crossing token test | commit 3cc039a (7 min 7 s) |
 | `make model` | the Murphi model (Rumur, Debian package `rumur`) | commit 9bda43b |
 | `make model-faults` | three copies of the Murphi model with deliberate test bugs, each of which must give a counterexample | commit 9bda43b (3 of 3 caught) |
 | `make formal-faults` | seven copies of the RTL with deliberate test bugs, each of which must fail a proof with a trace from reset | commit 18a89df (7 of 7 caught) |
@@ -125,21 +125,19 @@ These targets run outside CI:
 
 Each figure names the make target that measured it, and the targets are the figures of the block's
 requirements. `make test`, `make coverage`, `make formal` and `make mutants` are from `.ci/run` in
-a fresh clone of commit 2fa5e24 with an empty HOME and four jobs, which ran both blocks: 537
-checks passed and none failed, in 97 min 52 s beside two unit layouts. Tattler-TCU alone took
-24 min 6 s on the quiet 8-core machine on commit db1cac1. The other targets ran on the commits
-given in the table above.
+a fresh clone of commit 3cc039a with an empty HOME and four jobs, which ran both blocks and passed
+537 checks with none failed. The other targets ran on the commits given in the table above.
 
 | Target | Result | Measured by |
 | --- | --- | --- |
-| Command exactly 3 crossings (27 cycles) after aligned input | 2,230,287 of 2,230,287 slots in `make test` and 1,002,378 of 1,002,378 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle and high through the wrap of the crossing number (`xnum_wrap`) | `make test`, `make test-long` |
+| Command exactly 3 crossings (27 cycles) after aligned input | 2,230,297 of 2,230,297 slots in `make test` and 1,002,378 of 1,002,378 in the long run carry the aligned ID of crossing n-4, with `cmd_valid_o` low in every other cycle and high through the wrap of the crossing number (`xnum_wrap`) | `make test`, `make test-long` |
 | Every valid response issued in order within 4(k+1) crossings | 59,350 responses in `make test`, the largest k 250 issued after 517 crossings (bound 1,004), smallest margin 0 crossings (k = 0), none after slot a+4+3k. 122,187 responses checked in the long run, smallest margin 0 crossings | `make test`, `make test-long` |
 | Free plus outstanding tokens equal 4,096 after 10^6 random crossings with faults | 1,002,383 crossings, 429,652 Initiates, 12,859 stale tokens reclaimed, `FREE_COUNT` equal to the model at all 21 quiet points | `make test-long` |
 | Every injected 1- to 3-bit frame error detected, none fires a class | 14,234 corrupted frames injected on each of the four builds that run `crc`, every one counted, no Initiate in a corrupted crossing | `make test` (`crc`) |
 | Tests | 195 top-level tests (default, small, narrow, wide and mid builds) and 58 unit tests pass, each from a random initial state | `make test` |
-| Registers and `irq_o` against the model | 353,486 of 385,020 APB reads compared with the model (198,448 of them live registers). The others are error reads, 38 reads that the specification lets return either of two values, and the reads of `regmap`, which are checked for `pslverr_o` against the testbench's own decode of the register map. `irq_o` compared in 20,096,294 cycles | `make test` |
-| No APB access waits longer than 64 crossings | 490,448 accesses checked against the bound of their kind, the longest 226 cycles (`ROW_WRITE` during a swap), 1,439 token and luminosity accesses refused before crossing 1024. `wait_worst` drives the scrub with reads back to back and `RECLAIM` with the response FIFO nearly full | `make test` |
-| CI within 30 minutes | not met with both blocks: 537 checks passed in 97 min 52 s with four jobs beside two unit layouts (commit 2fa5e24). Tattler-TCU alone took 24 min 6 s on the quiet machine (commit db1cac1) | `make ci` |
+| Registers and `irq_o` against the model | 353,486 of 385,020 APB reads compared with the model (198,448 of them live registers). The others are error and refused reads, checked for `pslverr_o` (a refused read also for zero data), and 38 reads that the specification lets return either of two values, which are not compared. `irq_o` compared in 20,096,372 cycles | `make test` |
+| No APB access waits longer than 64 crossings | 490,448 accesses checked against the bound of their kind, the longest 226 cycles (`ROW_WRITE` during a swap), 1,516 token and luminosity accesses refused before crossing 1024. `wait_worst` drives the scrub with reads back to back and `RECLAIM` with the response FIFO nearly full | `make test` |
+| CI within 30 minutes | not met with both blocks: 537 checks passed in 58 min 1 s with four jobs (commit 3cc039a), `make test` 28 min 36 s of it. Tattler-TCU alone took 24 min 6 s on the quiet machine (commit db1cac1) | `make ci` |
 | Code coverage, target 90% of lines and branches | 100.0% of lines (2,222), 99.9% of branches (969 of 970) | `make coverage` |
 | Test-plan cover points | 33 of 33 hit | `make coverage` |
 | Formal proofs | Token conservation and ownership (8 and 16 tokens) and response ordering proved unbounded by k-induction, and every cover reached. All seven deliberate test bugs of the proofs are caught with a trace from reset (`make formal-faults`) | `make formal`, `make formal-faults` |
@@ -171,15 +169,16 @@ listed here, with the section that gives the detail.
 - The acceptance rule of the response and return streams (a response accepted in its crossing or
   the next, a return within three crossings, while the response FIFO holds at most 250 entries) is
   checked by no test ("Verification", section "Known weaknesses").
-- `make ci` with both blocks takes longer than its 30-minute aim (97 min 52 s with four jobs beside
-  two unit layouts).
+- `make ci` with both blocks takes longer than its 30-minute aim (58 min 1 s with four jobs on
+  commit 3cc039a).
 - M22 (reverse rotation of the return arbiter) is waived, because the specification leaves the
   rotation free within its bound. M19 is counted as equivalent from its eqy proof, which
   `make mutants` does not rerun ("Verification", section "Mutants").
 - The wait bound of `RECLAIM` rests on an analysis of the RTL and on `wait_worst`, which reaches
-  206 of the 576 cycles allowed, because the response FIFO reaches 252 of its 256 entries from the
-  ports. The scrub bound rests on the same analysis, the assertions and a test with 4,095 stale
-  bins read back to back ("Verification", section "Known weaknesses").
+  206 of the 576 cycles allowed in `make test`, because the response FIFO reaches 252 of its 256
+  entries from the ports. The scrub bound rests on the same analysis, the assertions and a test
+  with 4,095 stale bins read back to back in `make test` ("Verification", section "Known
+  weaknesses").
 - The 48-bit event counters pass 2^32 only where `counter_carry` moves them there from the
   testbench, their wrap at 2^48 is not simulated, and neither is the wrap of the 24-bit prescale
   counter of factor 0 ("Verification", section "Known weaknesses").
@@ -262,19 +261,19 @@ The ports, frames, words, registers and every rule that verification needs are i
 ### Tattler-CALO measured results
 
 Each figure names the make target that measured it, and the targets are those of the block's
-plan. The test, coverage and mutant figures are from the `.ci/run` of commit 2fa5e24 given above,
+plan. The test, coverage and mutant figures are from the `.ci/run` of commit 3cc039a given above,
 which ran both blocks.
 
 | Target | Result | Measured by |
 | --- | --- | --- |
-| Frames of aligned crossing k exactly 4+D crossings later | every frame of every test carries the aligned ID of crossing q-5-D: 32,226 sent crossings measured in the top-level tests, with D raised and lowered at swaps (`delay`) and links faulty, missing or slipping | `make test` |
-| Every output frame, register read and `irq_o` against the model | 76,691 phase-0 cycles and 660,704 quiet cycles compared, 10,492 APB reads (22 with two allowed values), `irq_o` and `tready` in 692,930 cycles | `make test` |
+| Frames of aligned crossing k exactly 4+D crossings later | every frame of every test carries the aligned ID of crossing q-5-D: 32,227 sent crossings measured in the top-level tests, with D raised and lowered at swaps (`delay`) and links faulty, missing or slipping | `make test` |
+| Every output frame, register read and `irq_o` against the model | 76,692 phase-0 cycles and 660,762 quiet cycles compared, 10,520 APB reads (22 with two allowed values), `irq_o` and `tready` in 692,989 cycles | `make test` |
 | Every 1- to 3-bit frame error detected, no energy added | 2,413 frames with 1- to 3-bit errors injected (`link_faults` and others), the model discarding each one, and every output word, record and `CRC_ERRORS` read matching the model | `make test` |
 | Every request answered in order, OK records equal to the model, no mixed crossings | 4,567 requests, 2,976 records OK and 1,259 NOT_HELD, 27,677 beats compared, slot ages from RING_DEPTH-10 to RING_DEPTH+4, one request per crossing with random and long backpressure | `make test` |
-| No access waits longer than 14 cycles | 19,152 accesses checked against the bound of their kind, the longest 11 cycles | `make test` |
+| No access waits longer than 14 cycles | 19,186 accesses checked against the bound of their kind, the longest 11 cycles | `make test` |
 | Tests | 87 top-level tests (default, small, align32, hot and mid builds) and 70 unit tests of `tt_calo_cluster` against an independent implementation of the cluster rule, each from a random initial state | `make test` |
 | Code coverage, target 90% of lines and branches | 100.0% of lines (1,241, 4 excluded), 99.8% of branches (536 of 537, 3 excluded) | `make coverage` |
-| Test-plan cover points | 23 of 23 hit | `make coverage` |
+| Test-plan cover points | 21 of 21 hit | `make coverage` |
 | Mutants | 30 rows (M33 to M62): 29 killed by the test named in each row, M57 resolved as equivalent | `make mutants`, `scripts/mutants.py prove M57` |
 | 360 MHz, every unit under 40,000 cells at the reduced size | synthesis: 97,266 cells and 28 macros at the reduced size, the largest unit `tt_calo_link_rx` with 30,752 cells, worst setup slack +258.5 ps; 176,610 cells and 72 macros at the default size, +139.1 ps. Hold is not repaired before layout, and no layout ran | `make synth SYNTH_TOP=tattler_calo` |
 
