@@ -169,6 +169,10 @@ listed here, with the section that gives the detail.
 - The acceptance rule of the response and return streams (a response accepted in its crossing or
   the next, a return within three crossings, while the response FIFO holds at most 250 entries) is
   checked by no test ("Verification", section "Known weaknesses").
+- The interface specification states the level during reset of `irq_o` only. The other outputs
+  (`pready_o`, `pslverr_o`, `prdata_o`, `m_axis_tt_tvalid_o`, `cmd_valid_o` and the tready
+  outputs) are driven low by the RTL while `rst_ni` is low, which we read in the RTL, and no test
+  checks them during reset.
 - `make ci` with both blocks takes longer than its 30-minute aim (58 min 1 s with four jobs on
   commit 3cc039a).
 - M22 (reverse rotation of the return arbiter) is waived, because the specification leaves the
