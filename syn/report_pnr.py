@@ -108,11 +108,15 @@ def main():
     for label, value in rows:
         print(f"  {label.ljust(width)}  {value}")
 
+    # The per-corner figures are rounded to 0.1 ps, so a violation below 0.05 ps shows only in
+    # the flow's unrounded worst slack.
     for check, flow in (("setup", flow_setup), ("hold", flow_hold)):
         ours = min(sta[f"{check} WC worst slack"], sta[f"{check} BC worst slack"])
         if abs(ours - flow) > TOLERANCE:
             failures.append(f"{check} worst slack over both corners is {ours:.1f} ps, "
                             f"the flow's final report has {flow:.1f} ps")
+        if flow < 0:
+            failures.append(f"negative {check} slack in the flow's final report ({flow} ps)")
     if sta["standard cells"] > CELL_LIMIT:
         failures.append(f"{sta['standard cells']:.0f} standard cells, above {CELL_LIMIT}")
     if sta["unrouted nets"]:
@@ -125,12 +129,6 @@ def main():
                 failures.append(f"negative {check} slack at {corner}")
             if abs(sta[f"{check} {corner} worst slack"]) >= NO_PATH:
                 failures.append(f"no {check} path timed at {corner}")
-
-    # The per-corner figures are rounded to 0.1 ps, so a violation below 0.05 ps shows only in
-    # the flow's unrounded worst slack.
-    for check, flow in (("setup", flow_setup), ("hold", flow_hold)):
-        if flow < 0:
-            failures.append(f"negative {check} slack in the flow's final report ({flow} ps)")
     for failure in failures:
         print(f"report_pnr: {args.design}: {failure}", file=sys.stderr)
     return 1 if failures else 0
