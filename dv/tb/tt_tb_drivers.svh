@@ -234,8 +234,9 @@
 
     case (addr[15:12])
       4'd0: begin
-        if (map_access(word) == MAP_UNMAPPED || (write && map_access(word) == MAP_READ_ONLY))
-          limit = REFUSED_WAIT;
+        int unsigned access;
+        access = map_access(word);
+        if (access == MAP_UNMAPPED || (write && access == MAP_READ_ONLY)) limit = REFUSED_WAIT;
         else if (!write) limit = PAGE0_READ_WAIT;
         else if (word == REG_SWAP_AT || word == REG_SNAP_AT || word >= REG_ALIGN_LATENCY)
           limit = APB_WAIT_LIMIT;
